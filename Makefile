@@ -1,0 +1,103 @@
+# Duchesne-CT build, lint, elaboration and tests
+#
+# Every tool runs from the repository root, and the .f file lists hold paths
+# relative to it. Everything generated goes under build/.
+
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+.DELETE_ON_ERROR:
+
+TOP := dct_top
+BUILDS := full lite
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+export TMPDIR ?= /tmp
+
+# BUILD=full or BUILD=lite on the command line selects one build
+ifeq ($(origin BUILD),command line)
+  SELECTED_BUILDS := $(BUILD)
+else
+  SELECTED_BUILDS := $(BUILDS)
+endif
+ifneq ($(filter-out $(BUILDS),$(SELECTED_BUILDS)),)
+  $(error BUILD must be one of: $(BUILDS))
+endif
+
+# Builds
+PARAMS_full := EGM_EN=1 SPY_EN=1
+PARAMS_lite := EGM_EN=0 SPY_EN=0
+FILELIST_full := rtl/dct_full.f
+FILELIST_lite := rtl/dct_lite.f
+CHECKLIST_full := rtl/dct_check.f
+CHECKLIST_lite := rtl/dct_check_lite.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all lint elab test test-bins clean FORCE
+all: lint elab test
+
+# Lint
+lint: $(addprefix lint-,$(SELECTED_BUILDS))
+
+lint-%: lint-verilator-% lint-slang-%
+	@echo "lint $*: passed"
+
+lint-verilator-%: FORCE
+	@mkdir -p build/lint-$*
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*)) \
+	  rtl/lint/verilator.vlt -f $(FILELIST_$*) -f $(CHECKLIST_$*) \
+	  2>&1 | tee build/lint-$*/verilator.log
+
+lint-slang-%: FORCE
+	@mkdir -p build/lint-$*
+	$(SLANG) -q --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) \
+	  -f rtl/lint/slang.f -f $(FILELIST_$*) -f $(CHECKLIST_$*) \
+	  2>&1 | tee build/lint-$*/slang.log
+
+# Elaboration
+elab: $(addprefix elab-,$(SELECTED_BUILDS))
+
+elab-%: FORCE
+	@mkdir -p build/elab-$*
+	DCT_FILELIST=$(FILELIST_$*) DCT_OUT_DIR=build/elab-$* DCT_TOP=$(TOP) \
+	DCT_PARAMS="$(PARAMS_$*)" \
+	  $(YOSYS) -q -l build/elab-$*/yosys.log -c syn/elab.tcl \
+	  || { grep -E "error|ERROR" build/elab-$*/yosys.log; exit 1; }
+
+# Unit tests
+# A unit test lives in dv/unit/NAME/ with a Verilator file list tb.f, which
+# names the top module, the RTL, the testbench and its C++ main. It builds into
+# build/test-unit/NAME/Vtb and runs from the manifest dv/tests.list.
+UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+UNIT_BINS := $(foreach unit,$(UNITS),build/test-unit/$(unit)/Vtb)
+VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert \
+  --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/common
+
+test-bins: $(UNIT_BINS)
+
+# Verilator skips unchanged inputs itself, so the rule always runs. The old
+# binary is removed first so that a failed build can never leave a stale one.
+build/test-unit/%/Vtb: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build unit $*"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(@D) --prefix Vtb -o Vtb \
+	  -f dv/unit/$*/tb.f > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+# A binary that failed to build makes its tests fail in the runner, so the
+# summary still covers the whole manifest.
+test:
+	-@$(MAKE) --no-print-directory -k test-bins
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test dv/tests.list
+
+clean:
+	rm -rf build
+
+FORCE:
+
+# Targets of the units and flows, kept beside their sources
+include $(sort $(wildcard dv/*/*/Makefile.inc syn/*/Makefile.inc))

@@ -1,0 +1,1021 @@
+dct interface specification
+===========================
+
+dct is the processing core of a regional calorimeter trigger. It takes a 24 x 24
+grid of trigger towers (a 16 x 16 core with a 4-tower halo on every side) from
+36 link lanes, calibrates every tower, finds e/gamma clusters and 9 x 9 jets,
+forms scalar and missing energy sums, keeps the 12 highest jets and e/gamma
+candidates, and sends two output frames per bunch crossing exactly 72 cycles
+after the crossing's last input word. Everything runs on one 360 MHz clock,
+nine cycles per crossing of the 40 MHz bunch clock. The calibration and jet
+tables sit in single-port SRAM protected by a Reed-Solomon code with Hamming
+bits between the symbols, with an active and a shadow bank. Software edits the
+shadow bank over APB and commits it at a named orbit, and every output frame
+names the configuration epoch it was computed with.
+
+This page is the contract for the block. A reference model written from it
+must predict every output word, every APB response and the cycle in which it
+appears. Where two requests can meet on one resource, the outcome is given in
+`Concurrent requests`_.
+
+Conventions
+-----------
+
+Bit 0 is the least significant bit. A cycle is one period of ``clk``. "Cycle
+t" is the rising edge at which an input is sampled or an output is presented,
+so an output presented in cycle t is sampled by the testbench at edge t.
+Fixed-point formats are written uQ.F (unsigned, Q integer and F fraction
+bits). ``>>`` is a shift toward zero on unsigned values and ``>>>`` an
+arithmetic (floor) shift on signed values. All sums saturate at their field
+width unless the text says they cannot overflow.
+
+Parameters and ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CORE``
+     - 16
+     - Core region edge in towers. 16 is the product; 8 is the reduced region
+       used for layout and one test build. Only 8 and 16 are supported.
+   * - ``EGM_EN``
+     - 1
+     - Build the e/gamma finder. With 0 the e/gamma entries of output lane 1
+       are zero and ``CAPS.EGM`` reads 0.
+   * - ``SPY_EN``
+     - 1
+     - Build spy and playback. The spy is not built yet, so ``CAPS.SPY``
+       reads 0 in every build.
+
+Derived sizes: ``GRID = CORE + 8``, ``LANES = GRID*GRID/16`` (36 or 16),
+``POS = GRID*GRID/32`` CAL SRAM positions (18 or 8), core eta and phi run
+from 0 to ``CORE-1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 360 MHz clock, also the APB clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released through a synchronizer
+   * - ``lane_valid``
+     - in
+     - LANES
+     - word valid per lane
+   * - ``lane_data``
+     - in
+     - LANES x 64
+     - lane words, ``lane_data[l]`` for lane l
+   * - ``out_valid``
+     - out
+     - 2
+     - output word valid per lane
+   * - ``out_data``
+     - out
+     - 2 x 64
+     - output words, zero while ``out_valid`` is low
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - byte strobes of a write
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``prdata``
+     - out
+     - 32
+     - read data, valid with ``pready`` on a read
+   * - ``pslverr``
+     - out
+     - 1
+     - error response, valid with ``pready``
+   * - ``irq``
+     - out
+     - 1
+     - interrupt (the monitor is not built yet, so ``irq`` stays low)
+
+Lane frame
+----------
+
+Each lane carries one 4 x 4 patch of the grid. Lane l covers patch row
+``l / (GRID/4)`` in phi and patch column ``l % (GRID/4)`` in eta, so tower t
+of the lane (t = 0..15) sits at grid phi ``4*(l/(GRID/4)) + t/4`` and grid eta
+``4*(l%(GRID/4)) + t%4``. Grid eta and phi run from 0 to ``GRID-1``. The core
+is grid 4 to ``GRID-5`` in both directions, and core coordinates are grid
+coordinates minus 4.
+
+A crossing's frame on a lane is nine consecutive valid words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [63:56]
+     - sync marker 0xBC
+   * - 0
+     - [55]
+     - BC0, set on the crossing with BCN 0
+   * - 0
+     - [54:52]
+     - spare
+   * - 0
+     - [51:40]
+     - BCN, the crossing number in the orbit
+   * - 0
+     - [39:32]
+     - lane ID, equal to l
+   * - 0
+     - [31:0]
+     - spare
+   * - 1 to 6
+     - all
+     - tower payload P[383:0], word 1+k holds P[64k+63:64k]
+   * - 7
+     - all
+     - spare
+   * - 8
+     - [15:0]
+     - CRC-16
+   * - 8
+     - [63:16]
+     - spare
+
+Tower t is ``P[22t+21:22t]``: bits [9:0] ECAL ET, [19:10] HCAL ET, [20] FG
+(the ECAL fine-grain bit, set when the deposit is compatible with an
+electromagnetic shower) and [21] SPIKE (the ECAL anomalous-signal bit).
+``P[383:352]`` is spare. An ET of 1023 in either layer means saturated.
+Spare bits are covered by the CRC and otherwise ignored.
+
+The CRC is CRC-16/CCITT-FALSE: polynomial 0x1021, preset 0xFFFF, no
+reflection, no final XOR. It runs over words 0 to 7, each word from bit 63 down
+to bit 0 (byte [63:56] first). Its check value over the ASCII string
+"123456789" is 0x29B1. The output frames use the same CRC.
+
+Example: lane 7, BCN 0x123, no BC0, tower t with ECAL ``10t+1``, HCAL t and
+flags ``t%4``.
+
+.. code-block:: text
+
+   word 0  BC01230700000000
+   word 1  0081540102C00001
+   word 2  050CC01029C0307E
+   word 3  2051C0711E0183D4
+   word 4  B1BE0286540916C0
+   word 5  88D40D20C03079C0
+   word 6  00000000C0F25E03
+   word 7  0000000000000000
+   word 8  0000000000001F5C
+
+Crossing timing
+---------------
+
+A crossing is nine cycles. A phase counter runs 0 to 8 from the end of the
+post-reset bank clear, whether or not the lanes are locked. Phases 0 to 7
+belong to the datapath and phase 8 to table maintenance. Phase 0 is the cycle
+in which the calibration stage issues its first table read for a crossing.
+
+The timing generator holds a 12-bit BCN and a 24-bit orbit counter. They run
+only while the block is locked. The BCN counts crossings and wraps from
+``ORBIT_LEN-1`` to 0, and the orbit counter increments on that wrap (it wraps
+from 0xFFFFFF to 0). At lock, the BC0 crossing used for locking gets BCN 0 and
+orbit ``ORBIT_PRESET``.
+
+Latency
+~~~~~~~
+
+The alignment point is where every aligned lane's words appear together. For a
+crossing n, let ``R_n`` be the cycle in which word 0 of its frame is at the
+alignment point and ``A_n = R_n + 8`` the cycle of word 8 there. The first
+output word of crossing n is presented in cycle ``A_n + 72``, on both output
+lanes, and the nine words follow in consecutive cycles. This holds for every
+crossing, whatever the data, the lane errors or the configuration.
+
+The alignment point is 4 cycles after the earliest lane of the lock window
+(see `Lock`_). If that lane presents word 8 of crossing n at the input ports
+in cycle E, then ``A_n = E + 4`` and the output starts in cycle ``E + 76``.
+
+Link ingest
+-----------
+
+Deskew
+~~~~~~
+
+Each lane passes through a deskew delay with taps 0 to 4. A lane aligned at
+tap d presents at the alignment point in cycle c the word it received in cycle
+``c - d``, with its valid bit. Words are never reordered or dropped.
+
+Lock
+~~~~
+
+After reset and after a resync, no lane is aligned and the block is unlocked.
+The aligner waits until the bank clear is done and until no processed crossing
+is left in the datapath, then looks for a BC0 event. A BC0 header is a word
+with valid high, marker 0xBC and BC0 set, on an unmasked lane. The first BC0
+header opens a collection of nine cycles (the cycle of that header and the
+eight after it), and every unmasked lane's BC0 headers in it are recorded by
+arrival offset 0 to 8. The 5-cycle window of offsets ``[w, w+4]`` (w = 0..4)
+holding the most lanes is chosen, the lowest w on a tie.
+
+The event locks the block when every unmasked lane is inside the chosen
+window, or when ``LINK_CTRL.FORCE_LOCK`` is pending. Otherwise the event is
+discarded and the aligner waits for the next BC0 event, so a lane that trains
+late cannot be shut out by a lane that came up first. Software locks with dead
+lanes by masking them or by setting ``FORCE_LOCK``. ``FORCE_LOCK`` stays
+pending until it has been used by one event and reads 1 meanwhile.
+
+At lock, the read point of the BC0 crossing is ``R = first header cycle + w +
+4``, and each lane of the window is aligned at tap ``R - (its header cycle)``,
+which is 0 to 4. Lanes outside the window stay unaligned. The phase counter
+is brought into step by holding it in phase 8 for the extra cycles needed, and
+a memory operation starts only in the first cycle of a phase 8, so no
+operation is cut short. The first crossing processed after lock is the one
+with BCN 2 (``FIRST_BCN``), and every crossing after it is processed and
+output. Crossings 0 and 1 of the lock orbit produce no output frame.
+
+``ORBIT_LEN`` must be at least 16.
+
+Relock and loss of alignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While locked, at every crossing with BCN 0, a lane (aligned or not) whose BC0
+header arrives in cycles ``R-4`` to ``R`` of that crossing's read point R
+takes tap ``R - (arrival cycle)`` from that crossing on. A BC0 header outside
+that range, or on a crossing whose BCN is not 0, changes no tap. This is how a
+lane relocks and how a lane that slipped within the deskew range follows.
+
+Frame checks
+~~~~~~~~~~~~
+
+Each crossing, every aligned lane's nine words at the alignment point are
+checked. The frame is bad for that crossing if any of these holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Bad when
+   * - valid
+     - any of the nine words has valid low
+   * - marker
+     - word 0 [63:56] is not 0xBC
+   * - lane ID
+     - word 0 [39:32] is not l
+   * - BCN
+     - word 0 [51:40] differs from the timing generator's BCN for the crossing
+   * - BC0
+     - word 0 [55] differs from (BCN == 0), so BC0 missing or on the wrong
+       crossing
+   * - CRC
+     - word 8 [15:0] differs from the CRC of words 0 to 7
+
+After 3 consecutive bad frames (``BAD_RUN_UNLOCK``) the lane becomes
+unaligned. A good frame resets the run.
+
+A lane is bad for a crossing if it is masked (``LANE_MASK``), unaligned, or
+its frame is bad. A bad lane contributes towers with zero ET and zero flags,
+its bit is set in the crossing's lane-bad map, and its towers are marked
+masked. Masked lanes are still checked and keep their alignment, so unmasking
+takes effect at the next crossing.
+
+Resync
+~~~~~~
+
+Writing ``LINK_CTRL.RESYNC`` unaligns every lane, stops the BCN and orbit
+counters and unlocks the block. Crossings already in the datapath finish and
+are output. A pending commit or rollback fails with result RESYNC. The
+aligner then locks again as after reset.
+
+Calibration
+-----------
+
+Every grid tower is calibrated, 72 towers a cycle in phases 0 to 7 (three grid
+rows a phase for CORE 16, two for CORE 8). For each layer, with raw ET x
+(10 bits), pedestal ``ped`` (8 bits), gain ``g`` (9 bits, u2.7) and threshold
+``thr`` (10 bits):
+
+.. code-block:: text
+
+   if x == 1023:          y = 1023              (a saturated input stays saturated)
+   else:
+       d  = max(0, x - ped)
+       y0 = (d * g + 64) >> 7                   (round half up)
+       y1 = min(y0, 1023)
+       y  = 0 if y1 < thr else y1
+
+The tower total is ``ECAL y + HCAL y`` (11 bits, at most 2046). The flags
+pass through. A tower of a bad lane has raw ET 0 and so calibrates to 0 with
+flags 0. A tower whose CAL row is uncorrectable in this crossing gets zero ET
+and zero flags, is marked masked, and sets MEM_UE in the crossing's header.
+
+e/gamma
+-------
+
+A core tower at grid (eta, phi) with calibrated ECAL ET E is a seed when all
+of these hold:
+
+- ``E > 0`` and ``E >= EG_SEED_THR``;
+- its SPIKE flag is 0;
+- for each neighbour at offset (de, dp) in the 3 x 3 window, E is strictly
+  greater than the neighbour's ECAL ET when ``dp > 0`` or (``dp == 0`` and
+  ``de > 0``), and greater or equal otherwise.
+
+.. code-block:: text
+
+        de=-1  de=0  de=+1
+   dp=+1   >     >     >
+   dp= 0   >=   seed   >
+   dp=-1   >=   >=    >=
+
+Two seeds are therefore never neighbours, and every 2 x 2 block of the core
+holds at most one seed. For a seed, E3 is the sum of ECAL ET over the 3 x 3
+window and H3 the sum of HCAL ET over it (14 bits each). The candidate exists
+only when it passes the H/E cut ``H3 * 128 <= E3 * EG_HE_RATIO``. The
+isolation ring sum R is the sum of tower totals over the 5 x 5 window minus
+the 3 x 3 window (16 towers, 15 bits), and the candidate is isolated when
+``R * 128 <= E3 * EG_ISO_RATIO``. FG of the candidate is the seed's FG flag.
+
+The candidate fills slot ``(core phi / 2) * (CORE/2) + core eta / 2``. Its
+fields are ET = E3, core eta and core phi of the seed, iso and fg.
+
+Jets
+----
+
+Let T be the tower total ET. A core tower at grid (eta, phi) is a jet seed when
+``T > 0``, ``T >= JET_SEED_THR`` and, over the 9 x 9 window centred on it, T
+is strictly greater than every tower with ``dp > 0`` or (``dp == 0`` and
+``de > 0``) and greater or equal to every other tower. Seeds are at least 5
+towers apart, so every 4 x 4 block of the core holds at most one.
+
+The raw jet sum J is the sum of T over the 9 x 9 window (18 bits). The four
+pile-up strips are the 1 x 9 strips just outside the window: N at
+``phi + 5`` and S at ``phi - 5`` (each over eta - 4 to eta + 4), E at
+``eta + 5`` and W at ``eta - 5`` (each over phi - 4 to phi + 4). A strip that
+falls outside the grid takes the value of the opposite strip. This only
+happens for seeds on the core's edge. With the four strip sums, PU is their
+total minus the largest, so the three lowest. Then
+
+.. code-block:: text
+
+   pileup = (PU * PU_FACTOR + 16) >> 5          (PU_FACTOR is u3.5, 3.0 = 0x60)
+   et     = max(0, J - pileup)                   (18 bits)
+   code   = min(63, et >> 4)
+
+The JET table entry for core eta e and code c has an 11-bit gain (u3.8) and a
+10-bit signed offset (two's complement):
+
+.. code-block:: text
+
+   cal = ((et * gain + 128) >> 8) + offset, clamped to 0..65535
+
+The jet is valid when the seed exists, its JET row decodes without an
+uncorrectable error and ``cal > 0``. An uncorrectable JET row drops the jet and
+sets MEM_UE. The jet fills slot ``(core phi / 4) * (CORE/4) + core eta / 4``
+with ET = cal and the seed's core eta and phi.
+
+Energy sums
+-----------
+
+Towers in the core with ``T >= SUM_TOWER_THR`` count for the sums. ET is
+their total. For core row r (core phi), ``S_r`` is the sum of those towers in
+the row, and its global ring row is ``g = (PHI_OFFSET + r) mod 80``. The full
+ring in phi has 80 tower rows of 4.5 degrees, and row g is centred on
+``(g + 0.5) * 2*pi/80``. The constant tables are
+
+.. code-block:: text
+
+   C[g] = round(16384 * cos((g + 0.5) * 2*pi / 80))     (signed 16 bits)
+   S[g] = round(16384 * sin((g + 0.5) * 2*pi / 80))
+
+The missing ET vector is ``X = -sum_r S_r*C[g_r]``, ``Y = -sum_r S_r*S[g_r]``.
+HT is the sum of calibrated ET of valid jets with ``ET >= HT_THR`` (all jet
+slots, not only the top 12). The missing HT vector is formed the same way from
+those jets, with ``g = (PHI_OFFSET + jet core phi) mod 80``.
+
+Each vector goes through the same fixed-point vectoring CORDIC:
+
+.. code-block:: text
+
+   x0 = X >>> 10 ; y0 = Y >>> 10                 (units of 1/16 ET LSB)
+   if x0 == 0 and y0 == 0: magnitude = 0, phi bin = 0, stop
+   if x0 < 0: x, y, z = -x0, -y0, 18432  else: x, y, z = x0, y0, 0
+   for i in 0..15:
+       if y >= 0: x, y, z = x + (y >>> i), y - (x >>> i), z + A[i]
+       else:      x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
+   z = z mod 36864                               (into 0..36863)
+   phi bin   = z >> 8                            (0..143, 2.5 degrees each)
+   magnitude = min((x * 39797 + 2^19) >> 20, 2^20 - 1)
+
+The angle unit is 1/36864 of a turn (256 per bin) and
+``A[i] = round(36864 * atan(2^-i) / (2*pi))``, which is 4608, 2720, 1437, 730,
+366, 183, 92, 46, 23, 11, 6, 3, 1, 1, 0, 0. The two updates in one iteration
+use the x and y from before the iteration. ET, HT, MET and MHT are 20-bit
+fields. The magnitude is within 1% or 2 LSB of the exact vector length and
+the bin within one bin of the exact angle.
+
+Sorting
+-------
+
+Jets and e/gamma candidates are sorted separately by ET, highest first. Valid
+entries come before invalid ones, and among equal ET the lower slot comes
+first. The 12 first entries are sent. An invalid entry is sent as zero.
+
+Output frames
+-------------
+
+Both output lanes send nine consecutive valid words per processed crossing,
+starting in the cycle given in `Latency`_. ``out_valid`` is low and
+``out_data`` zero in every other cycle, and before the first lock.
+
+Both lanes start with the same header word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [63:56]
+     - 0xBC
+   * - [55]
+     - BC0
+   * - [54:52]
+     - zero
+   * - [51:40]
+     - BCN
+   * - [39:32]
+     - EPOCH of the crossing's bank
+   * - [31:8]
+     - orbit
+   * - [7]
+     - zero
+   * - [6]
+     - zero
+   * - [5]
+     - EGM, the build has the e/gamma finder
+   * - [4]
+     - BANK, the crossing's bank (0 = A)
+   * - [3]
+     - LANE_BAD, any bit of the lane-bad map set
+   * - [2]
+     - PLAYBACK, the crossing came from playback (always 0 until the spy is built)
+   * - [1]
+     - MEM_UE, an uncorrectable table row was read for this crossing
+   * - [0]
+     - CONFIGURED, the crossing's bank was made active by a commit
+
+Words 1 to 6 hold a payload ``P[383:0]`` (word 1+k holds ``P[64k+63:64k]``),
+word 7 is zero and word 8 holds the CRC-16 of words 0 to 7 in [15:0] with
+[63:16] zero.
+
+Lane 0 payload: jet i (rank i = 0..11) at ``P[24i+23:24i]`` with [15:0] ET,
+[19:16] core eta, [23:20] core phi. Then ET at ``P[307:288]``, HT at
+``P[327:308]``, MET at ``P[347:328]``, MET phi bin at ``P[355:348]``, MHT at
+``P[375:356]`` and MHT phi bin at ``P[383:376]``.
+
+Lane 1 payload: the lane-bad map at ``P[35:0]`` (bit l for lane l), then
+e/gamma candidate i at ``P[36+24i+23:36+24i]`` with [13:0] ET, [17:14] core
+eta, [21:18] core phi, [22] iso, [23] fg. The rest is zero.
+
+Table memory
+------------
+
+Tables
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Rows
+     - SRAMs per bank
+     - Content of a row
+   * - CAL
+     - ``GRID*GRID/4`` (144)
+     - POS positions of 64 x 256, 8 rows used
+     - pedestal, gain and threshold of both layers for 4 towers
+   * - JET
+     - ``CORE*8`` (128)
+     - 2 positions of 64 x 256, ``CORE*4`` rows used
+     - 8 entries of the eta-by-ET table
+
+CAL row r lives in position ``s = r % POS`` at SRAM row ``p = r / POS`` and
+covers grid phi ``(GRID/8)*p + s/(GRID/4)`` and grid eta ``4*(s % (GRID/4)) +
+j`` for j = 0..3. Tower j uses data bits ``[54j+53:54j]``: ECAL pedestal
+[7:0], gain [16:8], threshold [26:17], then HCAL pedestal [34:27], gain
+[43:35], threshold [53:44] (offsets within the tower's 54 bits). Bits
+[221:216] are reserved.
+
+JET row r holds core eta ``e = r / 8`` and codes ``8*(r%8)`` to
+``8*(r%8)+7``. It lives in position ``r / (CORE*4)`` at SRAM row
+``r % (CORE*4)``, so the low and high eta halves of the core sit in separate
+SRAMs. Entry k (code ``8*(r%8)+k``) uses data bits ``[27k+26:27k]``: gain
+[10:0], offset [20:11], [26:21] reserved. Bits [221:216] are reserved.
+
+Codeword
+~~~~~~~~
+
+A row is one 256-bit SRAM word of 28 slots. Slot k (0..27) is bits
+``[9k+8:9k]``: its 8-bit symbol is ``[9k+7:9k]`` and its single bit is
+``9k+8``. Bits [255:252] are written 0 and ignored.
+
+The symbols form a Reed-Solomon code over GF(2^8) with primitive polynomial
+0x11D and alpha = 2, 25 data and 3 check symbols, generator roots alpha^0,
+alpha^1 and alpha^2, systematic as Python reedsolo computes it with
+``RSCodec(nsym=3, nsize=255, fcr=0, prim=0x11d, generator=2, c_exp=8)``. Slot
+k holds codeword symbol k in that order, so slots 0 to 24 are data and slots
+25 to 27 the check symbols, and slot k is the coefficient of ``x^(27-k)``.
+
+The 28 single bits form an extended Hamming code with 22 data bits. Slot k's
+bit for k = 1..27 is Hamming position k, with parity at positions 1, 2, 4, 8
+and 16 and data at the other positions in increasing order. Parity at
+position 2^p is the XOR of the bits at positions with bit p set. Slot 0's bit
+is the overall parity, so the XOR of all 28 bits is 0.
+
+Data bit ``8k+b`` (k = 0..24) is bit b of symbol k, and data bit ``200+j`` is
+Hamming data bit j. An all-zero row is a valid codeword.
+
+Decoding corrects any error inside one symbol together with one single-bit
+error, and flags as uncorrectable every error that touches two symbols or two
+single bits. The Reed-Solomon part is corrected only when the three
+syndromes are all nonzero, ``S1^2 = S0*S2`` and the located position is
+inside the 28 slots. Every single upset and every horizontally adjacent
+double upset is corrected. A vertically adjacent double falls into two rows,
+one upset in each.
+
+APB view of a row
+~~~~~~~~~~~~~~~~~
+
+A row appears as 8 words at ``window + 32*r``. Word w (0..6) holds data bits
+``[32w+31:32w]``. In word 6, bits [31:30] read 0 and are not written. Word 7
+is not mapped.
+
+Reads, write-back and scrubbing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every datapath read is decoded in line with a fixed latency. A corrected row
+is used corrected and its corrected codeword is queued for write-back. Each
+SRAM position has one write-back register. Phase 8 of each crossing gives each
+position one maintenance access:
+
+1. a pending write-back, unless the previous phase 8 was a write-back and a
+   read is waiting;
+2. otherwise scrub reads and APB reads of a bank in use take turns.
+
+Scrub reads walk the rows of the position, alternating banks from one scrub to
+the next. A correction is dropped when the write-back register is full, except
+that a correction of another row replaces a pending correction of the row that
+was written back last. A correction is also dropped when its SRAM received
+any write after the correcting read was issued. Dropped corrections are found
+again by a later read. With continuous APB reads of a bank in use, every row
+of both banks of a position is scrubbed at least once every
+``4 * 2 * rows`` crossings (rows = 8 for CAL, ``CORE*4`` for JET).
+
+Registers
+---------
+
+All registers are 32 bits at word-aligned byte addresses. Unused bits read 0.
+A write updates only strobed bytes. Access: RW read-write, RO read-only
+(write returns SLVERR), W1 command bit (write 1 to act, reads 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x0DC70001
+     - block identifier and version
+   * - 0x004
+     - CAPS
+     - RO
+     - build
+     - [0] EGM, [1] SPY, [15:8] LANES, [23:16] CORE
+   * - 0x010
+     - LINK_CTRL
+     - W1
+     - 0
+     - [0] RESYNC, [1] FORCE_LOCK (reads 1 while pending)
+   * - 0x014
+     - LINK_STATUS
+     - RO
+     - 0
+     - [0] LOCKED, [1] SEEKING
+   * - 0x018
+     - LANE_MASK_LO
+     - RW
+     - 0
+     - mask of lanes 31..0
+   * - 0x01C
+     - LANE_MASK_HI
+     - RW
+     - 0
+     - [3:0] mask of lanes 35..32
+   * - 0x020
+     - LANE_ALIGNED_LO
+     - RO
+     - 0
+     - aligned lanes 31..0
+   * - 0x024
+     - LANE_ALIGNED_HI
+     - RO
+     - 0
+     - [3:0] aligned lanes 35..32
+   * - 0x028
+     - ORBIT_LEN
+     - RW
+     - 3564
+     - [11:0] crossings per orbit, at least 16
+   * - 0x02C
+     - ORBIT_PRESET
+     - RW
+     - 0
+     - [23:0] orbit number given to the lock orbit
+   * - 0x030
+     - BCN
+     - RO
+     - 0
+     - [11:0] BCN of the crossing now in calibration
+   * - 0x034
+     - ORBIT
+     - RO
+     - 0
+     - [23:0] orbit of the crossing now in calibration
+   * - 0x040
+     - CFG_CTRL
+     - W1
+     - 0
+     - [0] COMMIT, [1] CANCEL, [2] ROLLBACK
+   * - 0x044
+     - CFG_STATUS
+     - RO
+     - 0
+     - see below
+   * - 0x048
+     - COMMIT_CRC
+     - RW
+     - 0
+     - expected CRC-32 of the shadow bank
+   * - 0x04C
+     - COMMIT_ORBIT
+     - RW
+     - 0
+     - [23:0] target orbit
+   * - 0x050
+     - WALK_CRC
+     - RO
+     - 0
+     - CRC-32 found by the last checksum walk
+   * - 0x054
+     - TABLE_CLEAR
+     - W1
+     - 0
+     - [8:0] row, [12] table (0 CAL, 1 JET), [13] bank (0 A, 1 B), [16] ROW,
+       [17] BANK
+   * - 0x100
+     - PARAM_A
+     - RW
+     - see below
+     - banked parameters of bank A, 9 words
+   * - 0x180
+     - PARAM_B
+     - RW
+     - see below
+     - banked parameters of bank B, 9 words
+   * - 0x4000
+     - CAL_A
+     - RW
+     - 0
+     - CAL table of bank A, 32 bytes a row
+   * - 0x6000
+     - JET_A
+     - RW
+     - 0
+     - JET table of bank A
+   * - 0x8000
+     - CAL_B
+     - RW
+     - 0
+     - CAL table of bank B
+   * - 0xA000
+     - JET_B
+     - RW
+     - 0
+     - JET table of bank B
+
+CFG_STATUS fields: [0] ACTIVE (active bank), [1] BUSY (a commit is walking or
+armed), [2] ARMED, [3] ROLLBACK_PENDING, [4] SHADOW_IN_USE (the old bank is
+still draining), [5] CONFIGURED (the active bank was made active by a commit),
+[6] DIRTY (the shadow was written or cleared since the last swap), [7]
+CLEARING (a bank clear is running), [11:8] RESULT of the last commit or
+rollback, [23:16] EPOCH of the active bank.
+
+.. list-table:: Commit results
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - nothing finished since reset
+   * - 1
+     - OK
+     - the commit swapped the banks
+   * - 2
+     - MISMATCH
+     - the walk's CRC differed from COMMIT_CRC
+   * - 3
+     - UE
+     - an uncorrectable shadow row was found before the decision point
+   * - 4
+     - PAST
+     - the target orbit was not in the future when the commit armed
+   * - 5
+     - CANCELLED
+     - CANCEL was written
+   * - 6
+     - RESYNC
+     - a resync stopped the timing
+   * - 7
+     - ROLLBACK
+     - a rollback swapped the banks
+
+Banked parameters (word offset within PARAM_A or PARAM_B):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Bits
+     - Reset
+     - Format
+   * - 0
+     - EPOCH
+     - [7:0]
+     - 0x00
+     - configuration epoch sent in every header
+   * - 1
+     - EG_SEED_THR
+     - [9:0]
+     - 4
+     - ECAL ET
+   * - 2
+     - EG_HE_RATIO
+     - [7:0]
+     - 0x10
+     - u1.7
+   * - 3
+     - EG_ISO_RATIO
+     - [7:0]
+     - 0x20
+     - u1.7
+   * - 4
+     - JET_SEED_THR
+     - [10:0]
+     - 8
+     - tower ET
+   * - 5
+     - PU_FACTOR
+     - [7:0]
+     - 0x60
+     - u3.5
+   * - 6
+     - SUM_TOWER_THR
+     - [10:0]
+     - 1
+     - tower ET
+   * - 7
+     - HT_THR
+     - [15:0]
+     - 16
+     - jet ET
+   * - 8
+     - PHI_OFFSET
+     - [6:0]
+     - 0
+     - ring row of core row 0, 0 to 79
+
+A C header with these offsets and fields is in ``sw/dct_regs.h``.
+
+APB behaviour
+-------------
+
+One transfer is handled at a time. Register reads and writes complete in the
+first access cycle (``pready`` high with ``penable``) unless listed below.
+
+.. list-table:: Wait states
+   :header-rows: 1
+
+   * - Transfer
+     - ``pready`` low until
+   * - any transfer
+     - the post-reset bank clear is done (about 70 cycles after reset ends)
+   * - table read of a bank not in use
+     - the row was read and decoded in a free phase 0 to 7 slot
+   * - table read of a bank in use
+     - a phase 8 turn of that SRAM position served it
+   * - table write
+     - the read-modify-write finished
+   * - TABLE_CLEAR
+     - the row or every row of the bank was written
+
+.. list-table:: SLVERR
+   :header-rows: 1
+
+   * - Transfer
+     - Condition
+   * - any
+     - address not mapped (including word 7 of a table row and rows past the
+       table)
+   * - write to a RO register
+     - always
+   * - write to a table or PARAM block, TABLE_CLEAR
+     - the bank is active or in use, or the shadow is locked by a pending
+       commit or rollback
+   * - table write
+     - the old row is uncorrectable (the row is not written)
+   * - table read
+     - the row is uncorrectable (``prdata`` is 0)
+   * - ORBIT_LEN
+     - value below 16
+   * - PHI_OFFSET
+     - value 80 or more
+   * - COMMIT_CRC, COMMIT_ORBIT
+     - a commit is pending
+   * - CFG_CTRL
+     - more than one bit set; COMMIT while a commit or rollback is pending or
+       while unlocked; CANCEL with nothing pending; ROLLBACK when no swap has
+       happened since reset, the shadow is dirty, a commit or rollback is
+       pending, or the block is unlocked
+   * - TABLE_CLEAR
+     - both or neither of ROW and BANK set, or the row is past the table
+
+A failed write changes nothing.
+
+Configuration
+-------------
+
+Tables and banked parameters exist twice, in bank A and bank B. One is active
+and feeds the datapath, the other is the shadow. After reset, bank A is
+active, both banks hold zero tables, both parameter blocks hold their reset
+values, and no bank counts as configured, so the header's CONFIGURED flag is
+clear.
+
+Each crossing takes the active bank as its tag at its phase 0, and every table
+read and parameter of that crossing comes from the tagged bank, so a crossing
+never mixes banks or epochs. A bank is in use while it is active and for 9
+crossings after it stops being active (``DRAIN_XINGS``, counted in phase 0s
+starting with the swap crossing). A bank in use takes no shadow-side access.
+
+Commit
+~~~~~~
+
+Software writes the shadow tables, the shadow PARAM block (with a new EPOCH),
+COMMIT_CRC and COMMIT_ORBIT, then writes COMMIT. From then on the shadow is
+locked. The block walks the shadow bank (waiting while it is still in use) and
+feeds a CRC-32 with the corrected data, then compares it with COMMIT_CRC. The
+CRC is CRC-32/ISO-HDLC (Python ``zlib.crc32``) over this byte sequence:
+every CAL row in order, words 0 to 6, then every JET row, words 0 to 6, then
+the 9 words of the shadow PARAM block, each 32-bit word least significant byte
+first, exactly as APB reads return them.
+
+- An uncorrectable row during the walk fails the commit with UE.
+- A mismatch fails it with MISMATCH.
+- On a match the commit arms if the target orbit T is in the future, that is
+  ``(T - O) mod 2^24`` is between 1 and ``2^23 - 1``, where O is the orbit of
+  the crossing in calibration at that moment. Otherwise it fails with PAST.
+  The wrap of the orbit counter is handled by that rule.
+
+An armed commit swaps the banks at phase 0 of the crossing with BCN 0 and
+orbit T. That crossing and every later one are tagged with the new bank. The
+decision point is the phase 8 just before that phase 0. A scrub read of the
+shadow bank issued in an earlier phase 8 that finds an uncorrectable row fails
+the commit with UE. A row found uncorrectable by a read issued in the decision
+phase 8 or later belongs to the new active bank and is masked and flagged
+like any other. CANCEL fails a pending commit with CANCELLED, and a resync
+with RESYNC. A failed commit unlocks the shadow and leaves the banks as they
+were.
+
+After a swap the new active bank counts as configured, DIRTY is cleared, RESULT
+is OK and the old bank drains for 9 crossings.
+
+Rollback
+~~~~~~~~
+
+ROLLBACK swaps the banks back at phase 0 of the next crossing with BCN 0. It
+is accepted only if a swap has happened since reset, the shadow has not been
+written or cleared since the last swap and no commit or rollback is pending.
+From acceptance until the swap the shadow is locked and COMMIT returns SLVERR.
+After the swap RESULT is ROLLBACK, and the headers carry the epoch and the
+CONFIGURED state of the bank that is active again.
+
+Table clear
+~~~~~~~~~~~
+
+TABLE_CLEAR with ROW writes the all-zero codeword to one row of one table of
+the chosen bank. With BANK it writes zero to every row of both tables of the
+chosen bank. Parameters are not touched. The bank must be the shadow and not
+in use. This is how software repairs an uncorrectable row, which a
+read-modify-write refuses.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - APB write and a scrub correction of the same shadow row
+     - the APB write wins and the correction is dropped, because its SRAM was
+       written after the scrub read
+   * - APB write and an in-line write-back
+     - cannot meet, because writes to a bank in use return SLVERR
+   * - APB read of a bank in use and scrub
+     - they take turns in phase 8
+   * - write-back and a waiting read
+     - write-back never takes two phase 8 slots in a row while a read waits
+   * - commit and an uncorrectable shadow row
+     - before the decision point the commit fails with UE; from the decision
+       point the row belongs to the active bank
+   * - rollback and commit
+     - the one accepted first wins; the other returns SLVERR
+   * - writes during the drain
+     - SLVERR to the draining bank
+   * - resync during a commit or rollback
+     - the commit or rollback fails with RESYNC
+   * - a lane lost during a swap
+     - independent; the lane is bad for its crossings, the swap happens as
+       planned
+   * - two lanes' BC0 events in one collection
+     - counted in the same event
+
+Reset
+-----
+
+There is one clock domain and one reset. ``rst_n`` low clears all control
+state, unaligns the lanes, stops the timing, invalidates the output, points
+at bank A, sets both epochs to 0 and both parameter blocks to their reset
+values. When ``rst_n`` is released (through a 2-flop synchronizer) the block
+clears both banks of every table to the all-zero codeword. During reset and
+the clear no APB transfer completes (``pready`` stays low), lane words are
+ignored and ``out_valid`` is low. An APB transfer that starts in the first
+cycle after reset completes once the clear is done. The SRAM content from
+before the reset is never read.
+
+Test access
+-----------
+
+The behavioral SRAM models register themselves with the simulation harness by
+an SRAM number, so upsets can be injected by SRAM, row and physical bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SRAM number
+     - SRAM
+   * - s (0 to POS-1)
+     - CAL bank A, position s
+   * - 32 + s
+     - CAL bank B, position s
+   * - 64 + p (p = 0, 1)
+     - JET bank A, position p
+   * - 96 + p
+     - JET bank B, position p

@@ -1,0 +1,138 @@
+dct microarchitecture
+=====================
+
+The block is a fixed schedule driven by the crossing phase. Nothing stalls,
+so every unit takes one crossing every nine cycles and hands its result to the
+next one at a fixed cycle. The timing generator in dct_lnk is the only source
+of the phase, and every cycle count below is taken from the cycle in which
+dct_cal issues the CAL read of row 0 of a crossing (called P0). The aligned
+word 8 of that crossing was at the alignment point in cycle ``P0 - 2`` and its
+first output word leaves in cycle ``P0 + 70``.
+
+Units and their interfaces
+--------------------------
+
+Every interface carries packed structs from ``dct_pkg``. Names follow
+``source_destination_meaning``, with ``all`` as destination for a broadcast.
+Arrays are sized from ``CORE`` by the unit's own parameters: ``GRID = CORE +
+8``, ``LANES = GRID*GRID/16``, ``TPC = GRID*GRID/8`` towers per phase, ``POS =
+GRID*GRID/32`` CAL positions, ``EG_SLOTS = CORE*CORE/4`` and ``JET_SLOTS =
+CORE*CORE/16``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Timing
+   * - ``lnk_all_timing``
+     - ``dct_timing_t``
+     - every cycle: phase of this cycle, and the BCN and orbit of the crossing
+       whose rows are in calibration in this slot; ``running`` while locked
+   * - ``lnk_cal_towers``
+     - ``dct_raw_tower_t [TPC]``
+     - phases 0 to 7 of slot P0: the grid rows ``(GRID/8)*phase`` onward, row
+       major (tower i is grid row ``(GRID/8)*phase + i/GRID``, eta ``i%GRID``),
+       bad lanes already zeroed
+   * - ``lnk_cal_bad``
+     - ``logic [TPC]``
+     - with ``lnk_cal_towers``: the tower's lane is bad
+   * - ``lnk_cal_xing``
+     - ``dct_xing_t``
+     - stable through phases 0 to 7; ``valid`` when the crossing is processed
+   * - ``cal_mem_rd``
+     - ``dct_tbl_rd_t``
+     - phases 0 to 7: read SRAM row ``phase`` of every CAL position in bank
+       ``bank``
+   * - ``mem_cal_rdata``
+     - ``dct_tbl_rdata_t [POS]``
+     - ``MEM_RD_LATENCY`` cycles after the read (SRAM, bank select register and decoder, 4)
+   * - ``cal_all_row``
+     - ``dct_tower_t [TPC]``
+     - eight consecutive cycles per crossing, row group k = 0..7 in cycle
+       ``P0 + CAL_LATENCY + k``
+   * - ``cal_all_row_valid``, ``cal_all_row_index``
+     - ``logic``, ``logic [2:0]``
+     - with ``cal_all_row``
+   * - ``cal_all_xing``
+     - ``dct_xing_t``
+     - with ``cal_all_row``; ``bank`` is the crossing's tag and ``mem_ue`` is
+       final with row group 7
+   * - ``egm_srt_cands``
+     - ``dct_eg_cand_t [EG_SLOTS]``
+     - held from ``egm_srt_valid`` (one cycle) until the next one
+   * - ``jet_mem_rd``
+     - ``dct_tbl_rd_t [2]``
+     - only in phases 0 to 7, one read per position per phase
+   * - ``mem_jet_rdata``
+     - ``dct_tbl_rdata_t [2]``
+     - ``MEM_RD_LATENCY`` cycles after the read
+   * - ``jet_all_jets``
+     - ``dct_jet_t [JET_SLOTS]``
+     - held from ``jet_all_valid`` until the next one, with ``jet_all_xing``
+       (``mem_ue`` includes the JET reads)
+   * - ``srt_out_jets``, ``srt_out_cands``
+     - ``dct_jet_t [12]``, ``dct_eg_cand_t [12]``
+     - held from ``srt_out_valid``, with ``srt_out_xing``
+   * - ``sum_out_sums``
+     - ``dct_sums_t``
+     - held from ``sum_out_valid``
+   * - ``cfg_all_params``
+     - ``dct_params_t [2]``
+     - both banks' parameters; a unit indexes it with its crossing's tag
+   * - ``cfg_cal_bank``
+     - ``logic``
+     - active bank, sampled by dct_cal at phase 0
+   * - ``cfg_out_configured``
+     - ``logic [2]``
+     - per bank, the bank was made active by a commit
+   * - ``cfg_mem_req`` / ``mem_cfg_rsp``
+     - ``dct_tbl_req_t`` / ``dct_tbl_rsp_t``
+     - one shadow-side or APB table request at a time; ``valid`` is held
+       until ``done``
+   * - ``mem_cfg_walk``
+     - ``dct_walk_rsp_t``
+     - end of a walk (request op WALK): the CRC-32 register state after the
+       last table word, before the final XOR, and whether any row was
+       uncorrectable
+   * - ``mem_cfg_scrub_ue``
+     - ``logic``, with ``mem_cfg_scrub_ue_bank``
+     - a scrub read found an uncorrectable row, ``MEM_RD_LATENCY`` cycles
+       after the phase 8 in which the read was issued
+   * - ``mem_all_clear_done``
+     - ``logic``
+     - the post-reset clear of both banks is finished
+
+Latency budget
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycle after P0 (plan)
+   * - CAL read issued, row group k
+     - k
+   * - calibrated row group k
+     - about 6 + k
+   * - e/gamma candidates complete
+     - about 22
+   * - jet seeds and pile-up complete
+     - about 24
+   * - JET table reads (one slot per position per data phase)
+     - about 27 to 36
+   * - calibrated jets
+     - about 42
+   * - top 12 lists
+     - about 50
+   * - HT, MHT and MET through the CORDIC
+     - about 62
+   * - output frame assembled with CRC
+     - about 66
+   * - first output word
+     - exactly 70
+
+dct_out does not count the other units' cycles. It delays the phase 0 of
+every processed crossing by 70 cycles and sends the latest results it holds,
+and its checker asserts that their BCN is the crossing's BCN, so a unit that
+is late shows up as an assertion failure rather than as a moved frame.

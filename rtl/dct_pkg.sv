@@ -1,0 +1,311 @@
+// Shared widths, constants and interface structs of the dct block
+
+package dct_pkg;
+
+  // Region and link geometry
+  localparam int CORE_MAX = 16;
+  localparam int HALO = 4;
+  localparam int GRID_MAX = CORE_MAX + 2 * HALO;
+  localparam int LANES_MAX = GRID_MAX * GRID_MAX / 16;
+  localparam int LANE_WORD_W = 64;
+  localparam int WORDS_PER_XING = 9;
+  localparam int TOWERS_PER_LANE = 16;
+  localparam int LANE_PATCH = 4;
+  localparam int DESKEW_MAX = 4;
+  localparam int BAD_RUN_UNLOCK = 3;
+  localparam logic [7:0] SYNC_MARKER = 8'hBC;
+  localparam int LANE_ID_W = 8;
+
+  // Crossing schedule
+  localparam int PHASES = 9;
+  localparam int PHASE_W = 4;
+  localparam int DATA_PHASES = 8;
+  localparam logic [PHASE_W-1:0] MAINT_PHASE = 4'd8;
+  localparam int LATENCY = 72;
+  localparam int FIRST_BCN = 2;
+  localparam int DRAIN_XINGS = 9;
+  localparam int BCN_W = 12;
+  localparam int ORBIT_W = 24;
+  localparam int EPOCH_W = 8;
+  localparam logic [BCN_W-1:0] ORBIT_LEN_RESET = 12'd3564;
+  localparam logic [BCN_W-1:0] ORBIT_LEN_MIN = 12'd16;
+
+  // Tower fields
+  localparam int LAYER_ET_W = 10;
+  localparam int TOWER_ET_W = 11;
+  localparam int FLAG_W = 2;
+  localparam int RAW_TOWER_W = 2 * LAYER_ET_W + FLAG_W;
+  localparam logic [LAYER_ET_W-1:0] LAYER_ET_SAT = '1;
+  localparam int FLAG_FG = 0;
+  localparam int FLAG_SPIKE = 1;
+
+  // Calibration fields, one layer
+  localparam int PED_W = 8;
+  localparam int GAIN_W = 9;
+  localparam int GAIN_FRAC = 7;
+  localparam int THR_W = 10;
+  localparam int CAL_LAYER_W = PED_W + GAIN_W + THR_W;
+  localparam int CAL_TOWER_W = 2 * CAL_LAYER_W;
+  localparam int CAL_TOWERS_PER_ROW = 4;
+
+  // e/gamma
+  localparam int EG_ET_W = 14;
+  localparam int EG_RING_W = 15;
+  localparam int RATIO_W = 8;
+  localparam int RATIO_FRAC = 7;
+
+  // Jets
+  localparam int JET_RAW_W = 18;
+  localparam int JET_STRIP_W = 15;
+  localparam int JET_ET_W = 16;
+  localparam int PU_FACTOR_W = 8;
+  localparam int PU_FACTOR_FRAC = 5;
+  localparam int JET_CODE_W = 6;
+  localparam int JET_CODE_SHIFT = 4;
+  localparam int JET_GAIN_W = 11;
+  localparam int JET_GAIN_FRAC = 8;
+  localparam int JET_OFFSET_W = 10;
+  localparam int JET_ENTRY_W = 27;
+  localparam int JET_ENTRIES_PER_ROW = 8;
+
+  // Sums
+  localparam int SUM_W = 20;
+  localparam int PHI_BIN_W = 8;
+  localparam int PHI_BINS = 144;
+  localparam int PHI_RING_ROWS = 80;
+  localparam int PHI_OFFSET_W = 7;
+  localparam int TRIG_W = 16;
+  localparam int TRIG_FRAC = 14;
+  localparam int CORDIC_ITER = 16;
+  localparam int CORDIC_GUARD = 4;
+  localparam int ANGLE_TURN = 36864;
+  localparam int CORDIC_GAIN_Q16 = 39797;
+
+  // Output lists
+  localparam int TOP_N = 12;
+  localparam int OUT_LANES = 2;
+
+  // Table memory
+  localparam int ROW_W = 256;
+  localparam int ROW_DATA_W = 222;
+  localparam int SLOTS = 28;
+  localparam int RS_CHECK = 3;
+  localparam int TABLE_SRAM_DEPTH = 64;
+  localparam int TABLE_ROW_ADDR_W = 6;
+  localparam int DEC_LATENCY = dct_rs_pkg::DEC_LATENCY;
+  localparam int MEM_RD_EXTRA = 1;
+  localparam int MEM_RD_LATENCY = 1 + MEM_RD_EXTRA + DEC_LATENCY;
+  localparam int APB_WORDS_PER_ROW = 7;
+
+  // SRAM instance numbers seen by the upset injector
+  localparam int SRAM_ID_CAL_A = 0;
+  localparam int SRAM_ID_CAL_B = 32;
+  localparam int SRAM_ID_JET_A = 64;
+  localparam int SRAM_ID_JET_B = 96;
+  localparam int SRAM_ID_SPY = 128;
+
+  // APB
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_CAPS = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_CTRL = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_LINK_STATUS = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_MASK_LO = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_MASK_HI = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_ALIGNED_LO = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_LANE_ALIGNED_HI = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_ORBIT_LEN = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_ORBIT_PRESET = 16'h002C;
+  localparam logic [APB_ADDR_W-1:0] REG_BCN = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_ORBIT = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_CTRL = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_STATUS = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT_CRC = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT_ORBIT = 16'h004C;
+  localparam logic [APB_ADDR_W-1:0] REG_WALK_CRC = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_TABLE_CLEAR = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM_A = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM_B = 16'h0180;
+  localparam logic [APB_ADDR_W-1:0] WIN_CAL_A = 16'h4000;
+  localparam logic [APB_ADDR_W-1:0] WIN_JET_A = 16'h6000;
+  localparam logic [APB_ADDR_W-1:0] WIN_CAL_B = 16'h8000;
+  localparam logic [APB_ADDR_W-1:0] WIN_JET_B = 16'hA000;
+  localparam int PARAM_WORDS = 9;
+  localparam logic [31:0] ID_VALUE = 32'h0DC7_0001;
+
+  // Banked parameter offsets inside a parameter block
+  localparam int PAR_EPOCH = 0;
+  localparam int PAR_EG_SEED_THR = 1;
+  localparam int PAR_EG_HE_RATIO = 2;
+  localparam int PAR_EG_ISO_RATIO = 3;
+  localparam int PAR_JET_SEED_THR = 4;
+  localparam int PAR_PU_FACTOR = 5;
+  localparam int PAR_SUM_TOWER_THR = 6;
+  localparam int PAR_HT_THR = 7;
+  localparam int PAR_PHI_OFFSET = 8;
+
+  // Commit results
+  typedef enum logic [3:0] {
+    RESULT_NONE = 4'd0,
+    RESULT_OK = 4'd1,
+    RESULT_MISMATCH = 4'd2,
+    RESULT_UE = 4'd3,
+    RESULT_PAST = 4'd4,
+    RESULT_CANCELLED = 4'd5,
+    RESULT_RESYNC = 4'd6,
+    RESULT_ROLLBACK = 4'd7
+  } dct_result_e;
+
+  // Tower from the link, as in the lane frame
+  typedef struct packed {
+    logic [FLAG_W-1:0] flags;
+    logic [LAYER_ET_W-1:0] hcal;
+    logic [LAYER_ET_W-1:0] ecal;
+  } dct_raw_tower_t;
+
+  // Calibrated tower
+  typedef struct packed {
+    logic masked;
+    logic [FLAG_W-1:0] flags;
+    logic [TOWER_ET_W-1:0] total;
+    logic [LAYER_ET_W-1:0] hcal;
+    logic [LAYER_ET_W-1:0] ecal;
+  } dct_tower_t;
+
+  // Crossing timing at the calibration stage
+  typedef struct packed {
+    logic running;
+    logic [PHASE_W-1:0] phase;
+    logic [BCN_W-1:0] bcn;
+    logic [ORBIT_W-1:0] orbit;
+  } dct_timing_t;
+
+  // Crossing sideband carried with the data
+  typedef struct packed {
+    logic valid;
+    logic [BCN_W-1:0] bcn;
+    logic bc0;
+    logic [ORBIT_W-1:0] orbit;
+    logic bank;
+    logic [LANES_MAX-1:0] lane_bad;
+    logic mem_ue;
+    logic playback;
+  } dct_xing_t;
+
+  // Banked scalar parameters, one copy per bank
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [LAYER_ET_W-1:0] eg_seed_thr;
+    logic [RATIO_W-1:0] eg_he_ratio;
+    logic [RATIO_W-1:0] eg_iso_ratio;
+    logic [TOWER_ET_W-1:0] jet_seed_thr;
+    logic [PU_FACTOR_W-1:0] pu_factor;
+    logic [TOWER_ET_W-1:0] sum_tower_thr;
+    logic [JET_ET_W-1:0] ht_thr;
+    logic [PHI_OFFSET_W-1:0] phi_offset;
+  } dct_params_t;
+
+  localparam dct_params_t PARAMS_RESET = '{
+      epoch: 8'h00,
+      eg_seed_thr: 10'd4,
+      eg_he_ratio: 8'h10,
+      eg_iso_ratio: 8'h20,
+      jet_seed_thr: 11'd8,
+      pu_factor: 8'h60,
+      sum_tower_thr: 11'd1,
+      ht_thr: 16'd16,
+      phi_offset: 7'd0
+  };
+
+  // e/gamma candidate
+  typedef struct packed {
+    logic valid;
+    logic fg;
+    logic iso;
+    logic [3:0] phi;
+    logic [3:0] eta;
+    logic [EG_ET_W-1:0] et;
+  } dct_eg_cand_t;
+
+  // Calibrated jet
+  typedef struct packed {
+    logic valid;
+    logic [3:0] phi;
+    logic [3:0] eta;
+    logic [JET_ET_W-1:0] et;
+  } dct_jet_t;
+
+  // Energy sums
+  typedef struct packed {
+    logic [PHI_BIN_W-1:0] mht_phi;
+    logic [SUM_W-1:0] mht;
+    logic [PHI_BIN_W-1:0] met_phi;
+    logic [SUM_W-1:0] met;
+    logic [SUM_W-1:0] ht;
+    logic [SUM_W-1:0] et;
+  } dct_sums_t;
+
+  // Table read port, datapath side
+  typedef struct packed {
+    logic en;
+    logic bank;
+    logic [TABLE_ROW_ADDR_W-1:0] row;
+  } dct_tbl_rd_t;
+
+  typedef struct packed {
+    logic valid;
+    logic ue;
+    logic corrected;
+    logic [ROW_DATA_W-1:0] data;
+  } dct_tbl_rdata_t;
+
+  // Shadow-side table request from the configuration unit
+  typedef enum logic [2:0] {
+    TBL_OP_READ = 3'd0,
+    TBL_OP_WRITE = 3'd1,
+    TBL_OP_ROW_CLEAR = 3'd2,
+    TBL_OP_BANK_CLEAR = 3'd3,
+    TBL_OP_WALK = 3'd4
+  } dct_tbl_op_e;
+
+  typedef struct packed {
+    logic valid;
+    dct_tbl_op_e op;
+    logic table_jet;
+    logic bank;
+    logic in_use;
+    logic [7:0] row;
+    logic [2:0] word;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0] strb;
+  } dct_tbl_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic error;
+    logic [APB_DATA_W-1:0] rdata;
+  } dct_tbl_rsp_t;
+
+  // Checksum walk result
+  typedef struct packed {
+    logic done;
+    logic ue;
+    logic [31:0] crc;
+  } dct_walk_rsp_t;
+
+  // Memory events for the monitor
+  typedef struct packed {
+    logic cal_corrected;
+    logic cal_ue;
+    logic jet_corrected;
+    logic jet_ue;
+    logic bank;
+    logic scrub;
+    logic wb_dropped;
+    logic wb_done;
+  } dct_mem_event_t;
+
+endpackage

@@ -1,0 +1,100 @@
+/* dct register map */
+#ifndef DCT_REGS_H
+#define DCT_REGS_H
+
+#include <stdint.h>
+
+#define DCT_ID_VALUE 0x0DC70001u
+
+/* Registers */
+#define DCT_REG_ID              0x0000u
+#define DCT_REG_CAPS            0x0004u
+#define DCT_REG_LINK_CTRL       0x0010u
+#define DCT_REG_LINK_STATUS     0x0014u
+#define DCT_REG_LANE_MASK_LO    0x0018u
+#define DCT_REG_LANE_MASK_HI    0x001Cu
+#define DCT_REG_LANE_ALIGNED_LO 0x0020u
+#define DCT_REG_LANE_ALIGNED_HI 0x0024u
+#define DCT_REG_ORBIT_LEN       0x0028u
+#define DCT_REG_ORBIT_PRESET    0x002Cu
+#define DCT_REG_BCN             0x0030u
+#define DCT_REG_ORBIT           0x0034u
+#define DCT_REG_CFG_CTRL        0x0040u
+#define DCT_REG_CFG_STATUS      0x0044u
+#define DCT_REG_COMMIT_CRC      0x0048u
+#define DCT_REG_COMMIT_ORBIT    0x004Cu
+#define DCT_REG_WALK_CRC        0x0050u
+#define DCT_REG_TABLE_CLEAR     0x0054u
+#define DCT_REG_PARAM_A         0x0100u
+#define DCT_REG_PARAM_B         0x0180u
+
+/* Table windows, 32 bytes a row, words 0 to 6 mapped */
+#define DCT_WIN_CAL_A 0x4000u
+#define DCT_WIN_JET_A 0x6000u
+#define DCT_WIN_CAL_B 0x8000u
+#define DCT_WIN_JET_B 0xA000u
+#define DCT_ROW_STRIDE 32u
+#define DCT_ROW_WORDS 7u
+#define DCT_WIN_CAL(bank) ((bank) ? DCT_WIN_CAL_B : DCT_WIN_CAL_A)
+#define DCT_WIN_JET(bank) ((bank) ? DCT_WIN_JET_B : DCT_WIN_JET_A)
+#define DCT_REG_PARAM(bank) ((bank) ? DCT_REG_PARAM_B : DCT_REG_PARAM_A)
+
+/* CAPS */
+#define DCT_CAPS_EGM (1u << 0)
+#define DCT_CAPS_SPY (1u << 1)
+#define DCT_CAPS_LANES(v) (((v) >> 8) & 0xFFu)
+#define DCT_CAPS_CORE(v) (((v) >> 16) & 0xFFu)
+
+/* LINK_CTRL and LINK_STATUS */
+#define DCT_LINK_CTRL_RESYNC     (1u << 0)
+#define DCT_LINK_CTRL_FORCE_LOCK (1u << 1)
+#define DCT_LINK_STATUS_LOCKED   (1u << 0)
+#define DCT_LINK_STATUS_SEEKING  (1u << 1)
+
+/* CFG_CTRL */
+#define DCT_CFG_CTRL_COMMIT   (1u << 0)
+#define DCT_CFG_CTRL_CANCEL   (1u << 1)
+#define DCT_CFG_CTRL_ROLLBACK (1u << 2)
+
+/* CFG_STATUS */
+#define DCT_CFG_STATUS_ACTIVE           (1u << 0)
+#define DCT_CFG_STATUS_BUSY             (1u << 1)
+#define DCT_CFG_STATUS_ARMED            (1u << 2)
+#define DCT_CFG_STATUS_ROLLBACK_PENDING (1u << 3)
+#define DCT_CFG_STATUS_SHADOW_IN_USE    (1u << 4)
+#define DCT_CFG_STATUS_CONFIGURED       (1u << 5)
+#define DCT_CFG_STATUS_DIRTY            (1u << 6)
+#define DCT_CFG_STATUS_CLEARING         (1u << 7)
+#define DCT_CFG_STATUS_RESULT(v) (((v) >> 8) & 0xFu)
+#define DCT_CFG_STATUS_EPOCH(v) (((v) >> 16) & 0xFFu)
+
+/* Commit results */
+#define DCT_RESULT_NONE      0u
+#define DCT_RESULT_OK        1u
+#define DCT_RESULT_MISMATCH  2u
+#define DCT_RESULT_UE        3u
+#define DCT_RESULT_PAST      4u
+#define DCT_RESULT_CANCELLED 5u
+#define DCT_RESULT_RESYNC    6u
+#define DCT_RESULT_ROLLBACK  7u
+
+/* TABLE_CLEAR */
+#define DCT_TABLE_CLEAR_ROW_MASK 0x1FFu
+#define DCT_TABLE_CLEAR_JET      (1u << 12)
+#define DCT_TABLE_CLEAR_BANK_B   (1u << 13)
+#define DCT_TABLE_CLEAR_ROW      (1u << 16)
+#define DCT_TABLE_CLEAR_BANK     (1u << 17)
+
+/* Banked parameter words */
+#define DCT_PAR_EPOCH         0x00u
+#define DCT_PAR_EG_SEED_THR   0x04u
+#define DCT_PAR_EG_HE_RATIO   0x08u
+#define DCT_PAR_EG_ISO_RATIO  0x0Cu
+#define DCT_PAR_JET_SEED_THR  0x10u
+#define DCT_PAR_PU_FACTOR     0x14u
+#define DCT_PAR_SUM_TOWER_THR 0x18u
+#define DCT_PAR_HT_THR        0x1Cu
+#define DCT_PAR_PHI_OFFSET    0x20u
+#define DCT_PARAM_WORDS       9u
+
+#endif
