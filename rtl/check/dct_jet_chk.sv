@@ -1,0 +1,176 @@
+// Jet finder interface checks
+module dct_jet_chk
+  import dct_pkg::*;
+#(
+    parameter  int CORE       = 16,
+    localparam int GRID       = CORE + 2 * HALO,
+    localparam int TPC        = GRID * GRID / 8,
+    localparam int JET_SLOTS  = CORE * CORE / 16,
+    localparam int PAIRS      = CORE / 2,
+    localparam int PAIR_W     = $clog2(PAIRS),
+    localparam int BLOCK_COLS = CORE / 4
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic           [  PHASE_W-1:0]           lnk_all_phase,
+    input logic                                     cal_all_row_valid,
+    input logic           [          2:0]           cal_all_row_index,
+    input logic                                     cal_all_bank,
+    input dct_tbl_rd_t    [          1:0]           jet_mem_rd,
+    input dct_tbl_rdata_t [          1:0]           mem_jet_rdata,
+    input dct_jet_t       [JET_SLOTS-1:0]           jet_all_jets,
+    input logic                                     jet_all_valid,
+    input dct_xing_t                                jet_all_xing,
+    input logic                                     strip_all_valid_p0,
+    input logic           [   PAIR_W-1:0]           strip_all_pair_p0,
+    input logic           [          1:0][CORE-1:0] seed_pile_seed_p2
+);
+
+  // Row stream cadence
+  a_row_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_all_row_valid && cal_all_row_index != 3'd7 |=>
+      cal_all_row_valid && cal_all_row_index == $past(
+      cal_all_row_index
+  ) + 3'd1);
+
+  a_row_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_all_row_valid && cal_all_row_index == 3'd7 |=> !cal_all_row_valid);
+
+  a_row_tag_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_all_row_valid && cal_all_row_index != 3'd0 && $past(
+      cal_all_row_valid
+  ) |-> cal_all_bank == $past(
+      cal_all_bank
+  ));
+
+  // Pair walk
+  a_pair_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strip_all_valid_p0 && strip_all_pair_p0 != PAIR_W'(PAIRS - 1) |=>
+      strip_all_valid_p0 && strip_all_pair_p0 == $past(
+      strip_all_pair_p0
+  ) + 1'b1);
+
+  a_pair_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      strip_all_valid_p0 && strip_all_pair_p0 == PAIR_W'(PAIRS - 1) |=> !strip_all_valid_p0);
+
+  // Seed spacing: one seed per 4x4 block at most
+  logic                  seed_valid;
+  logic                  seed_pair_odd;
+  logic [BLOCK_COLS-1:0] block_hit;
+  logic [BLOCK_COLS-1:0] block_seen;
+  logic [BLOCK_COLS-1:0] block_twice;
+  logic                  seed_valid_p2;
+  logic                  seed_pair_odd_p2;
+
+  always_comb begin
+    for (int block = 0; block < BLOCK_COLS; block++) begin
+      block_hit[block] = |{seed_pile_seed_p2[1][4*block+:4], seed_pile_seed_p2[0][4*block+:4]};
+      block_twice[block] =
+          !$onehot0({seed_pile_seed_p2[1][4*block+:4], seed_pile_seed_p2[0][4*block+:4]}) ||
+          (seed_pair_odd_p2 && block_seen[block] && block_hit[block]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_valid <= 1'b0;
+      seed_pair_odd <= 1'b0;
+    end else begin
+      seed_valid <= strip_all_valid_p0;
+      seed_pair_odd <= strip_all_pair_p0[0];
+    end
+  end
+
+  // The seed flags lag the pair counter by two cycles.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_valid_p2 <= 1'b0;
+      seed_pair_odd_p2 <= 1'b0;
+      block_seen    <= '0;
+    end else begin
+      seed_valid_p2 <= seed_valid;
+      seed_pair_odd_p2 <= seed_pair_odd;
+      if (seed_valid_p2) block_seen <= block_hit;
+    end
+  end
+
+  a_one_seed_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_valid_p2 |-> block_twice == '0);
+
+  // Table reads
+  for (genvar position = 0; position < 2; position++) begin : g_position
+    a_read_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jet_mem_rd[position].en |-> lnk_all_phase < MAINT_PHASE);
+
+    a_read_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jet_mem_rd[position].en |-> ##MEM_RD_LATENCY mem_jet_rdata[position].valid);
+
+    a_read_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jet_mem_rd[position].en |-> 32'(jet_mem_rd[position].row) < CORE * 4);
+  end
+
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_mem_rd[0].en && jet_mem_rd[1].en |-> jet_mem_rd[0].bank == jet_mem_rd[1].bank);
+
+  // Output cadence and hold
+  int unsigned since_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_valid <= PHASES;
+    else if (jet_all_valid) since_valid <= 1;
+    else if (since_valid < PHASES) since_valid <= since_valid + 1;
+  end
+
+  a_valid_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n) jet_all_valid |-> since_valid >= PHASES);
+
+  a_jets_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !jet_all_valid |-> $stable(
+      jet_all_jets
+  ) && $stable(
+      jet_all_xing
+  ));
+
+  // Every valid jet sits in the slot of its own 4x4 block.
+  for (genvar slot = 0; slot < JET_SLOTS; slot++) begin : g_slot
+    a_jet_in_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jet_all_valid && jet_all_jets[slot].valid |->
+        int'(jet_all_jets[slot].phi[3:2]) * (CORE / 4) + int'(jet_all_jets[slot].eta[3:2]) == slot);
+  end
+
+  // Unused by the properties above
+  logic unused_check;
+
+  assign unused_check = ^{mem_jet_rdata[0].data, mem_jet_rdata[1].data};
+
+endmodule
+
+bind dct_jet dct_jet_chk #(
+    .CORE(CORE)
+) u_dct_jet_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lnk_all_phase     (lnk_all_timing.phase),
+    .cal_all_row_valid (cal_all_row_valid),
+    .cal_all_row_index (cal_all_row_index),
+    .cal_all_bank      (cal_all_xing.bank),
+    .jet_mem_rd        (jet_mem_rd),
+    .mem_jet_rdata     (mem_jet_rdata),
+    .jet_all_jets      (jet_all_jets),
+    .jet_all_valid     (jet_all_valid),
+    .jet_all_xing      (jet_all_xing),
+    .strip_all_valid_p0(strip_all_valid_p0),
+    .strip_all_pair_p0 (strip_all_pair_p0),
+    .seed_pile_seed_p2 (seed_pile_seed_p2)
+);
