@@ -1,0 +1,232 @@
+// Sorter interface checks
+module dct_srt_chk
+  import dct_pkg::*;
+#(
+    parameter  int CORE        = 16,
+    parameter  bit EGM_EN      = 1'b1,
+    localparam int EG_SLOTS    = CORE * CORE / 4,
+    localparam int JET_SLOTS   = CORE * CORE / 16,
+    localparam int SRT_LATENCY = 6
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input dct_eg_cand_t [ EG_SLOTS-1:0] egm_srt_cands,
+    input logic                         egm_srt_valid,
+    input dct_xing_t                    egm_srt_xing,
+    input dct_jet_t     [JET_SLOTS-1:0] jet_all_jets,
+    input logic                         jet_all_valid,
+    input dct_xing_t                    jet_all_xing,
+    input dct_jet_t     [    TOP_N-1:0] srt_out_jets,
+    input dct_eg_cand_t [    TOP_N-1:0] srt_out_cands,
+    input logic                         srt_out_valid,
+    input dct_xing_t                    srt_out_xing
+);
+
+  localparam int JET_KEY_W = 1 + JET_ET_W + 8;
+  localparam int EG_KEY_W = 1 + EG_ET_W + 8;
+
+  // Rank keys: valid, ET, then the lower slot first
+  function automatic logic [JET_KEY_W-1:0] jet_key(input dct_jet_t jet);
+    int slot;
+    slot = (int'(jet.phi) / 4) * (CORE / 4) + int'(jet.eta) / 4;
+    return {jet.valid, jet.et, 8'(255 - slot)};
+  endfunction
+
+  function automatic logic [EG_KEY_W-1:0] eg_key(input logic valid, input logic [EG_ET_W-1:0] et,
+                                                 input logic [3:0] phi, input logic [3:0] eta);
+    int slot;
+    slot = (int'(phi) / 2) * (CORE / 2) + int'(eta) / 2;
+    return {valid, et, 8'(255 - slot)};
+  endfunction
+
+  // Jet sideband SRT_LATENCY cycles back
+  logic [SRT_LATENCY-1:0] chk_jet_valid;
+  dct_xing_t [SRT_LATENCY-1:0] chk_jet_xing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_jet_valid <= '0;
+    end else begin
+      chk_jet_valid <= {chk_jet_valid[SRT_LATENCY-2:0], jet_all_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chk_jet_xing <= {chk_jet_xing[SRT_LATENCY-2:0], jet_all_xing};
+  end
+
+  // Result timing
+  a_result_follows_jets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_all_valid |-> ##SRT_LATENCY srt_out_valid);
+
+  a_result_has_jets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srt_out_valid |-> chk_jet_valid[SRT_LATENCY-1]);
+
+  a_result_bcn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srt_out_valid |-> srt_out_xing == chk_jet_xing[SRT_LATENCY-1]);
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !srt_out_valid |-> $stable(
+      srt_out_jets
+  ) && $stable(
+      srt_out_cands
+  ) && $stable(
+      srt_out_xing
+  ));
+
+  a_egm_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egm_srt_valid |=> !egm_srt_valid ##1 !egm_srt_valid ##1 !egm_srt_valid ##1 !egm_srt_valid
+      ##1 !egm_srt_valid ##1 !egm_srt_valid ##1 !egm_srt_valid ##1 !egm_srt_valid);
+
+  // Sorted lists, invalid entries as zero
+  logic jets_sorted;
+  logic cands_sorted;
+
+  always_comb begin
+    jets_sorted  = 1'b1;
+    cands_sorted = 1'b1;
+    for (int rank = 0; rank < TOP_N; rank++) begin
+      if (!srt_out_jets[rank].valid && srt_out_jets[rank] != '0) jets_sorted = 1'b0;
+      if (!srt_out_cands[rank].valid && srt_out_cands[rank] != '0) cands_sorted = 1'b0;
+      if (rank > 0) begin
+        if (srt_out_jets[rank].valid && jet_key(
+                srt_out_jets[rank-1]
+            ) <= jet_key(
+                srt_out_jets[rank]
+            )) begin
+          jets_sorted = 1'b0;
+        end
+        if (srt_out_cands[rank].valid && eg_key(
+                srt_out_cands[rank-1].valid,
+                srt_out_cands[rank-1].et,
+                srt_out_cands[rank-1].phi,
+                srt_out_cands[rank-1].eta
+            ) <= eg_key(
+                srt_out_cands[rank].valid,
+                srt_out_cands[rank].et,
+                srt_out_cands[rank].phi,
+                srt_out_cands[rank].eta
+            )) begin
+          cands_sorted = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_jets_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) srt_out_valid |-> jets_sorted);
+
+  a_cands_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) srt_out_valid |-> cands_sorted);
+
+  if (!EGM_EN) begin : g_no_egm
+    a_cands_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) srt_out_valid |-> srt_out_cands == '0);
+  end
+
+  // The jet list is the top 12 of its input: every sent jet was in it, and every
+  // valid input jet is sent or ranks below the last one sent.
+  dct_jet_t [JET_SLOTS-1:0] chk_jets_in;
+  logic                     jets_complete;
+
+  always_ff @(posedge clk) begin
+    if (jet_all_valid) begin
+      chk_jets_in <= jet_all_jets;
+    end
+  end
+
+  always_comb begin
+    jets_complete = 1'b1;
+    for (int rank = 0; rank < TOP_N; rank++) begin
+      logic present;
+      present = !srt_out_jets[rank].valid;
+      for (int slot = 0; slot < JET_SLOTS; slot++) begin
+        if (chk_jets_in[slot].valid && jet_key(chk_jets_in[slot]) == jet_key(srt_out_jets[rank]))
+          present = 1'b1;
+      end
+      if (!present) jets_complete = 1'b0;
+    end
+    for (int slot = 0; slot < JET_SLOTS; slot++) begin
+      logic sent;
+      sent = 1'b0;
+      for (int rank = 0; rank < TOP_N; rank++) begin
+        if (srt_out_jets[rank].valid && jet_key(chk_jets_in[slot]) == jet_key(srt_out_jets[rank]))
+          sent = 1'b1;
+      end
+      if (chk_jets_in[slot].valid && !sent && !(srt_out_jets[TOP_N-1].valid && jet_key(
+              chk_jets_in[slot]
+          ) < jet_key(
+              srt_out_jets[TOP_N-1]
+          ))) begin
+        jets_complete = 1'b0;
+      end
+    end
+  end
+
+  a_jets_top :
+  assert property (@(posedge clk) disable iff (!rst_n) srt_out_valid |-> jets_complete);
+
+  // Spacing of one crossing
+  a_result_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      srt_out_valid |=> !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid
+      ##1 !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid);
+
+  // The e/gamma list of the jets' crossing arrived within the last four crossings
+  logic [3:0][BCN_W-1:0] chk_eg_bcn;
+  logic [3:0]            chk_eg_seen;
+  logic                  eg_listed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_eg_seen <= '0;
+    end else if (egm_srt_valid && egm_srt_xing.valid) begin
+      chk_eg_seen <= {chk_eg_seen[2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (egm_srt_valid && egm_srt_xing.valid) begin
+      chk_eg_bcn <= {chk_eg_bcn[2:0], egm_srt_xing.bcn};
+    end
+  end
+
+  always_comb begin
+    eg_listed = 1'b0;
+    for (int entry = 0; entry < 4; entry++) begin
+      if (chk_eg_seen[entry] && chk_eg_bcn[entry] == jet_all_xing.bcn) eg_listed = 1'b1;
+    end
+  end
+
+  if (EGM_EN) begin : g_egm
+    a_eg_list_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jet_all_valid && jet_all_xing.valid |-> eg_listed);
+  end
+
+  logic unused_egm_inputs;
+  assign unused_egm_inputs = ^{egm_srt_cands, egm_srt_xing, eg_listed};
+
+endmodule
+
+bind dct_srt dct_srt_chk #(
+    .CORE  (CORE),
+    .EGM_EN(EGM_EN)
+) u_dct_srt_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .egm_srt_cands(egm_srt_cands),
+    .egm_srt_valid(egm_srt_valid),
+    .egm_srt_xing (egm_srt_xing),
+    .jet_all_jets (jet_all_jets),
+    .jet_all_valid(jet_all_valid),
+    .jet_all_xing (jet_all_xing),
+    .srt_out_jets (srt_out_jets),
+    .srt_out_cands(srt_out_cands),
+    .srt_out_valid(srt_out_valid),
+    .srt_out_xing (srt_out_xing)
+);
