@@ -100,4 +100,4 @@ clean:
 FORCE:
 
 # Targets of the units and flows, kept beside their sources
-include $(sort $(wildcard dv/*/*/Makefile.inc syn/*/Makefile.inc))
+include $(sort $(wildcard dv/*/*/Makefile.inc dv/*/Makefile.inc syn/*/Makefile.inc))

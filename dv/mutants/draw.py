@@ -249,6 +249,7 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="mutants to draw, half of them control")
     parser.add_argument("--test", required=True, help="test name in dv/tests.list that must catch them")
     parser.add_argument("--more", action="store_true", help="add rows to a unit that already has some")
+    parser.add_argument("--kind", choices=["control", "datapath"], help="draw only this class, to replace rows")
     parser.add_argument("--list", action="store_true", help="print the eligible lines and draw nothing")
     args = parser.parse_args()
 
@@ -272,6 +273,8 @@ def main():
     # Lines already drawn, kept or removed, are never drawn again.
     taken = {f"{row['file']}:{row['line']}" for row in rows} | set(removed.values())
     quota = {"control": (args.count + 1) // 2, "datapath": args.count // 2}
+    if args.kind:
+        quota = {kind: args.count if kind == args.kind else 0 for kind in quota}
     drawn = []
     for kind in ("control", "datapath"):
         keys = [key for key, value in lines.items() if value[0] == kind]
