@@ -1,0 +1,156 @@
+// Interface checks of dct_lnk
+
+module dct_lnk_chk
+  import dct_pkg::*;
+  import dct_lnk_pkg::*;
+#(
+    parameter  int CORE  = 16,
+    localparam int GRID  = CORE + 2 * HALO,
+    localparam int LANES = GRID * GRID / 16,
+    localparam int TPC   = GRID * GRID / 8
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              mem_all_clear_done,
+    input logic           [       BCN_W-1:0] cfg_lnk_orbit_len,
+    input dct_timing_t                       lnk_all_timing,
+    input dct_raw_tower_t [         TPC-1:0] lnk_cal_towers,
+    input logic           [         TPC-1:0] lnk_cal_bad,
+    input dct_xing_t                         lnk_cal_xing,
+    input logic                              lnk_cfg_locked,
+    input logic                              lnk_cfg_seeking,
+    input dct_lnk_err_t                      lnk_mon_errors,
+    input logic                              timing_lnk_issue,
+    input logic           [WORD_INDEX_W-1:0] timing_lane_word_s1
+);
+
+  logic [PHASE_W-1:0] phase;
+  logic data_phase;
+  logic bad_tower_with_data;
+
+  assign phase = lnk_all_timing.phase;
+  assign data_phase = phase < PHASE_W'(DATA_PHASES);
+
+  always_comb begin
+    bad_tower_with_data = 1'b0;
+    for (int index = 0; index < TPC; index++) begin
+      if (lnk_cal_bad[index] && lnk_cal_towers[index] != '0) begin
+        bad_tower_with_data = 1'b1;
+      end
+    end
+  end
+
+  // Phase sequence: 0 to 8, and only phase 8 may be held
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase <= MAINT_PHASE);
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) phase != MAINT_PHASE |=> phase == $past(
+      phase
+  ) + 1'b1);
+
+  a_phase_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == MAINT_PHASE |=> phase == MAINT_PHASE || phase == '0);
+
+  a_phase_waits_for_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !mem_all_clear_done |-> phase == MAINT_PHASE);
+
+  // A running schedule never stretches phase 8
+  a_no_hold_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_all_timing.running && phase == MAINT_PHASE |=> phase == '0);
+
+  // A processed crossing enters calibration with its word 8 in the alignment register
+  a_issue_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_lnk_issue |-> int'(timing_lane_word_s1) == WORDS_PER_XING - 1);
+
+  // Sideband and timing change only into phase 0
+  a_xing_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) phase != '0 |-> $stable(lnk_cal_xing));
+
+  a_timing_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) phase != '0 |-> $stable(
+      {lnk_all_timing.running, lnk_all_timing.bcn, lnk_all_timing.orbit}
+  ));
+
+  a_running_is_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_all_timing.running == lnk_cal_xing.valid);
+
+  a_xing_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_cal_xing.valid |-> (lnk_cal_xing.bcn == lnk_all_timing.bcn)
+      && (lnk_cal_xing.orbit == lnk_all_timing.orbit)
+      && (lnk_cal_xing.bc0 == (lnk_cal_xing.bcn == '0))
+      && !lnk_cal_xing.bank && !lnk_cal_xing.mem_ue && !lnk_cal_xing.playback);
+
+  if (LANES < LANES_MAX) begin : g_unused_lanes
+    a_no_bad_past_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lnk_cal_xing.lane_bad[LANES_MAX-1:LANES] == '0);
+  end
+
+  // A bad lane sends zero towers
+  a_bad_tower_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) data_phase |-> !bad_tower_with_data);
+
+  // Consecutive processed crossings count up through the orbit
+  logic               last_valid_q;
+  logic [  BCN_W-1:0] last_bcn_q;
+  logic [ORBIT_W-1:0] last_orbit_q;
+  logic [    BCN_W:0] last_bcn_plus_one;
+  logic [  BCN_W-1:0] expected_bcn;
+  logic [ORBIT_W-1:0] expected_orbit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+      last_bcn_q   <= '0;
+      last_orbit_q <= '0;
+    end else if (phase == '0) begin
+      last_valid_q <= lnk_cal_xing.valid;
+      last_bcn_q   <= lnk_cal_xing.bcn;
+      last_orbit_q <= lnk_cal_xing.orbit;
+    end
+  end
+
+  assign last_bcn_plus_one = {1'b0, last_bcn_q} + 1'b1;
+  assign expected_bcn = last_bcn_plus_one >= {1'b0, cfg_lnk_orbit_len} ? '0
+      : last_bcn_plus_one[BCN_W-1:0];
+  assign expected_orbit = expected_bcn == '0 ? last_orbit_q + 1'b1 : last_orbit_q;
+
+  a_bcn_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == '0 && lnk_cal_xing.valid && last_valid_q |->
+      lnk_cal_xing.bcn == expected_bcn && lnk_cal_xing.orbit == expected_orbit);
+
+  // Status and the monitor strobe
+  a_seeking_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_cfg_seeking |-> !lnk_cfg_locked);
+
+  a_error_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lnk_mon_errors.valid |=> !lnk_mon_errors.valid);
+
+endmodule
+
+bind dct_lnk dct_lnk_chk #(
+    .CORE(CORE)
+) u_dct_lnk_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .mem_all_clear_done (mem_all_clear_done),
+    .cfg_lnk_orbit_len  (cfg_lnk_orbit_len),
+    .lnk_all_timing     (lnk_all_timing),
+    .lnk_cal_towers     (lnk_cal_towers),
+    .lnk_cal_bad        (lnk_cal_bad),
+    .lnk_cal_xing       (lnk_cal_xing),
+    .lnk_cfg_locked     (lnk_cfg_locked),
+    .lnk_cfg_seeking    (lnk_cfg_seeking),
+    .lnk_mon_errors     (lnk_mon_errors),
+    .timing_lnk_issue   (timing_lnk_issue),
+    .timing_lane_word_s1(timing_lane_word_s1)
+);

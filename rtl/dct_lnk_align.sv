@@ -1,0 +1,246 @@
+// Lane aligner: lock at a BC0 event.
+// While the block is unlocked and the datapath is empty, the first BC0 header opens a
+// collection of nine cycles that records every lane's first header by arrival offset. Three
+// cycles later the five-cycle window with the most lanes is chosen, and the block
+// locks if every unmasked lane sits in it or FORCE_LOCK is pending. A failed event
+// frees the collection for the next header at once.
+module dct_lnk_align
+  import dct_pkg::*;
+  import dct_lnk_pkg::*;
+#(
+    parameter int LANES = 36
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic             mem_all_clear_done,
+    input logic [LANES-1:0] lane_align_bc0_s0,
+    input logic [LANES-1:0] cfg_lnk_lane_mask,
+    input logic             cfg_lnk_resync,
+    input logic             cfg_lnk_force_lock,
+    input logic             timing_align_issue,
+
+    output logic                               align_all_locked,
+    output logic                               align_cfg_seeking,
+    output logic                               align_cfg_force_pending,
+    output logic                               align_lane_lock,
+    output logic [       LANES-1:0][TAP_W-1:0] align_lane_lock_tap,
+    output logic [       LANES-1:0]            align_lane_lock_aligned,
+    output logic [WORD_INDEX_W-1:0]            align_timing_lock_word
+);
+
+  localparam int OFFSETS = WORDS_PER_XING;
+  localparam int WINDOW = DESKEW_MAX + 1;
+  localparam int WINDOWS = OFFSETS - WINDOW + 1;
+  localparam int OFFSET_W = $clog2(OFFSETS);
+  localparam int WINDOW_INDEX_W = $clog2(WINDOWS);
+  localparam int COUNT_W = $clog2(LANES + 1);
+
+  // A new lock waits until the last processed crossing has left dct_out
+  localparam int DRAIN_CYCLES = LATENCY - 2 + WORDS_PER_XING;
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+
+  // The lock registers load at the end of cycle 11 after the first header, and
+  // the read point is that header's cycle plus window plus 4. The alignment register
+  // then holds word (7 - window) of the BC0 crossing.
+  localparam int LOCK_CYCLE = 11;
+  localparam int LOCK_WORD_BASE = LOCK_CYCLE - DESKEW_MAX;
+
+  function automatic logic [COUNT_W-1:0] count_ones(input logic [LANES-1:0] bits);
+    logic [COUNT_W-1:0] level[2*LANES];
+    int width;
+    for (int index = 0; index < LANES; index++) begin
+      level[index] = COUNT_W'(bits[index]);
+    end
+    width = LANES;
+    while (width > 1) begin
+      for (int index = 0; index < width / 2; index++) begin
+        level[index] = level[2*index] + level[2*index+1];
+      end
+      if (width % 2 == 1) begin
+        level[width/2] = level[width-1];
+      end
+      width = (width + 1) / 2;
+    end
+    return level[0];
+  endfunction
+
+  logic locked_q;
+  logic lock_now;
+  logic [DRAIN_W-1:0] drain_q;
+  logic seeking;
+
+  assign seeking = mem_all_clear_done && !locked_q && (drain_q == '0);
+
+  // Collection
+  logic collecting_q;
+  logic [OFFSET_W-1:0] offset_q;
+  logic [LANES-1:0][OFFSETS-1:0] hits_q;
+  logic collect_open;
+  logic collect_last;
+  logic collect_stop;
+  logic collect_done_q;
+
+  assign collect_open = seeking && !collecting_q && |lane_align_bc0_s0;
+  assign collect_last = collecting_q && (int'(offset_q) == OFFSETS - 1);
+  assign collect_stop = cfg_lnk_resync || lock_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collecting_q <= 1'b0;
+      offset_q <= '0;
+    end else if (collect_open || collecting_q) begin
+      if (collect_stop || collect_last) begin
+        collecting_q <= 1'b0;
+        offset_q <= '0;
+      end else if (collect_open) begin
+        collecting_q <= 1'b1;
+        offset_q <= OFFSET_W'(1);
+      end else begin
+        offset_q <= offset_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_hits
+    always_ff @(posedge clk) begin
+      if (collect_open) begin
+        hits_q[lane] <= OFFSETS'(lane_align_bc0_s0[lane]);
+      end else if (collecting_q) begin
+        hits_q[lane][offset_q] <= lane_align_bc0_s0[lane] && !(|hits_q[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collect_done_q <= 1'b0;
+    end else if (collect_last || collect_done_q) begin
+      collect_done_q <= collect_last && !collect_stop;
+    end
+  end
+
+  // Event stage: lanes per window
+  logic event_valid_q;
+  logic [LANES-1:0][OFFSETS-1:0] event_hits_q;
+  logic [WINDOWS-1:0][COUNT_W-1:0] event_count_q;
+  logic [WINDOWS-1:0] event_all_in_q;
+  logic [WINDOWS-1:0][LANES-1:0] window_inside;
+  logic [WINDOWS-1:0][COUNT_W-1:0] window_count;
+  logic [WINDOWS-1:0] window_all_in;
+
+  for (genvar window = 0; window < WINDOWS; window++) begin : g_window
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign window_inside[window][lane] = |hits_q[lane][window+:WINDOW];
+    end
+    assign window_count[window]  = count_ones(window_inside[window]);
+    assign window_all_in[window] = &(window_inside[window] | cfg_lnk_lane_mask);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+    end else if (collect_done_q || event_valid_q) begin
+      event_valid_q <= collect_done_q && !collect_stop;
+    end
+  end
+
+  // A new collection may open in this cycle, and it overwrites the hits only at
+  // the end of it
+  always_ff @(posedge clk) begin
+    if (collect_done_q) begin
+      event_hits_q   <= hits_q;
+      event_count_q  <= window_count;
+      event_all_in_q <= window_all_in;
+    end
+  end
+
+  // Decision stage: the fullest window, the lowest on a tie
+  logic [WINDOW_INDEX_W-1:0] best_window;
+  logic [COUNT_W-1:0] best_count;
+  logic best_all_in;
+  logic force_pending_q;
+  logic decide_valid_q;
+  logic decide_lock_q;
+  logic [WINDOW_INDEX_W-1:0] decide_window_q;
+
+  always_comb begin
+    best_window = '0;
+    best_count  = event_count_q[0];
+    best_all_in = event_all_in_q[0];
+    for (int window = 1; window < WINDOWS; window++) begin
+      if (event_count_q[window] > best_count) begin
+        best_window = WINDOW_INDEX_W'(window);
+        best_count  = event_count_q[window];
+        best_all_in = event_all_in_q[window];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_valid_q  <= 1'b0;
+      decide_lock_q   <= 1'b0;
+      decide_window_q <= '0;
+    end else if (event_valid_q || decide_valid_q) begin
+      decide_valid_q  <= event_valid_q && !collect_stop;
+      decide_lock_q   <= best_all_in || force_pending_q;
+      decide_window_q <= best_window;
+    end
+  end
+
+  // FORCE_LOCK is used up by the next event that reaches the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_pending_q <= 1'b0;
+    end else if (cfg_lnk_force_lock || (event_valid_q && !collect_stop)) begin
+      force_pending_q <= cfg_lnk_force_lock;
+    end
+  end
+
+  // Lock stage: a lane holds at most one hit, its first header
+  assign lock_now = decide_valid_q && decide_lock_q && !cfg_lnk_resync;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lock_tap
+    logic [WINDOW-1:0] window_hits;
+    logic [ TAP_W-1:0] header_tap;
+
+    assign window_hits = event_hits_q[lane][OFFSET_W'(decide_window_q)+:WINDOW];
+
+    always_comb begin
+      header_tap = '0;
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        if (window_hits[slot]) begin
+          header_tap = TAP_W'(DESKEW_MAX - slot);
+        end
+      end
+    end
+
+    assign align_lane_lock_tap[lane] = header_tap;
+    assign align_lane_lock_aligned[lane] = |window_hits;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+    end else if (lock_now || cfg_lnk_resync) begin
+      locked_q <= !cfg_lnk_resync;
+    end
+  end
+
+  // Datapath drain after a resync
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else if (timing_align_issue || drain_q != '0) begin
+      drain_q <= timing_align_issue ? DRAIN_W'(DRAIN_CYCLES) : drain_q - 1'b1;
+    end
+  end
+
+  assign align_all_locked = locked_q;
+  assign align_cfg_seeking = seeking;
+  assign align_cfg_force_pending = force_pending_q;
+  assign align_lane_lock = lock_now;
+  assign align_timing_lock_word = WORD_INDEX_W'(LOCK_WORD_BASE) - WORD_INDEX_W'(decide_window_q);
+
+endmodule
