@@ -77,7 +77,7 @@ package dct_pkg;
   localparam int TRIG_W = 16;
   localparam int TRIG_FRAC = 14;
   localparam int CORDIC_ITER = 16;
-  localparam int CORDIC_GUARD = 4;
+  localparam int CORDIC_GUARD = 8;
   localparam int ANGLE_TURN = 36864;
   localparam int CORDIC_GAIN_Q16 = 39797;
 

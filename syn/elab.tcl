@@ -15,6 +15,12 @@ yosys proc
 flatten
 check -assert -nolatches
 
+# read_slang turns a nested if or case into a mux with an x on a branch that
+# can never be taken. opt_muxtree removes those branches, so an x that is left
+# reaches real logic.
+opt_muxtree
+opt_clean
+
 # Undriven variables
 # read_slang drives a variable that nothing assigns with the constant x, which
 # check does not report. We treat any x reaching a cell or wire as undriven,

@@ -3,8 +3,6 @@ module dct_jet_chk
   import dct_pkg::*;
 #(
     parameter  int CORE       = 16,
-    localparam int GRID       = CORE + 2 * HALO,
-    localparam int TPC        = GRID * GRID / 8,
     localparam int JET_SLOTS  = CORE * CORE / 16,
     localparam int PAIRS      = CORE / 2,
     localparam int PAIR_W     = $clog2(PAIRS),

@@ -1,0 +1,559 @@
+// APB4 slave, register file and banked parameters
+//
+// Every transfer is decoded in its first access cycle. Register transfers
+// answer one cycle later, table transfers go through the single table request
+// port to dct_mem and answer when it is done. The port is shared with the
+// checksum walk of a commit, and an APB table transfer that finds it busy waits.
+// Shadow-side writes are refused here when the bank is active, draining or
+// locked, so dct_mem never sees a write to a bank in use.
+
+module dct_cfg
+  import dct_pkg::*;
+#(
+    parameter int CORE = 16,
+    parameter bit EGM_EN = 1'b1,
+    parameter bit SPY_EN = 1'b0,
+    localparam int GRID = CORE + 2 * HALO,
+    localparam int LANES = GRID * GRID / 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic pready,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pslverr,
+
+    // Link
+    input dct_timing_t lnk_all_timing,
+    input logic lnk_cfg_locked,
+    input logic lnk_cfg_seeking,
+    input logic lnk_cfg_force_pending,
+    input logic [LANES-1:0] lnk_cfg_aligned,
+    output logic [LANES-1:0] cfg_lnk_lane_mask,
+    output logic [BCN_W-1:0] cfg_lnk_orbit_len,
+    output logic [ORBIT_W-1:0] cfg_lnk_orbit_preset,
+    output logic cfg_lnk_resync,
+    output logic cfg_lnk_force_lock,
+
+    // Datapath configuration
+    output dct_params_t [1:0] cfg_all_params,
+    output logic cfg_cal_bank,
+    output logic [1:0] cfg_out_configured,
+
+    // Tables
+    output dct_tbl_req_t cfg_mem_req,
+    input dct_tbl_rsp_t mem_cfg_rsp,
+    input dct_walk_rsp_t mem_cfg_walk,
+    input logic mem_cfg_scrub_ue,
+    input logic mem_cfg_scrub_ue_bank,
+    input logic mem_all_clear_done
+);
+
+  localparam int CAL_ROWS = GRID * GRID / 4;
+  localparam int JET_ROWS = CORE * 8;
+  localparam logic [BCN_W-1:0] ORBIT_LEN_FLOOR = ORBIT_LEN_MIN;
+  localparam logic [PHI_OFFSET_W-1:0] PHI_OFFSET_LIMIT = PHI_OFFSET_W'(PHI_RING_ROWS);
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_TABLE,
+    APB_RESPOND
+  } apb_state_e;
+
+  // Decoded target of a transfer
+  typedef enum logic [3:0] {
+    TARGET_NONE,
+    TARGET_RO,
+    TARGET_LINK_CTRL,
+    TARGET_LANE_MASK_LO,
+    TARGET_LANE_MASK_HI,
+    TARGET_ORBIT_LEN,
+    TARGET_ORBIT_PRESET,
+    TARGET_CFG_CTRL,
+    TARGET_COMMIT_CRC,
+    TARGET_COMMIT_ORBIT,
+    TARGET_TABLE_CLEAR,
+    TARGET_PARAM,
+    TARGET_TABLE
+  } target_e;
+
+  apb_state_e apb_state_q;
+  logic apb_ready_q;
+  logic apb_error_q;
+  logic [APB_DATA_W-1:0] apb_rdata_q;
+  dct_tbl_req_t req_q;
+  logic req_from_walk_q;
+
+  localparam logic [63:0] LANE_BITS = 64'((65'd1 << LANES) - 65'd1);
+
+  logic [63:0] lane_mask_q;
+  logic [BCN_W-1:0] orbit_len_q;
+  logic [ORBIT_W-1:0] orbit_preset_q;
+  logic [31:0] commit_crc_q;
+  logic [ORBIT_W-1:0] commit_orbit_q;
+  dct_params_t [1:0] params_q;
+  logic resync_q;
+  logic force_lock_q;
+
+  // Swap state
+  logic active_bank;
+  logic shadow_in_use;
+  logic commit_pending;
+  logic armed;
+  logic rollback_pending;
+  logic dirty;
+  logic swapped;
+  dct_result_e result;
+  logic [31:0] walk_crc;
+  logic walk_request;
+  logic walk_granted;
+  logic [1:0] configured;
+
+  // Access decode
+  logic access;
+  logic [31:0] strobe_mask;
+  logic [31:0] write_bits;
+  target_e target;
+  logic [APB_DATA_W-1:0] read_value;
+  logic [31:0] current_value;
+  logic [31:0] merged_value;
+  logic target_bank;
+  logic bank_writable;
+  logic shadow_locked;
+  logic table_jet;
+  logic [7:0] table_row;
+  logic [2:0] table_word;
+  logic [3:0] param_index;
+  logic write_error;
+  logic commit_ok;
+  logic cancel_ok;
+  logic rollback_ok;
+  logic clear_row;
+  logic clear_bank;
+  logic clear_ok;
+  logic table_request;
+  logic table_write_ok;
+  logic port_free;
+
+  logic cmd_commit;
+  logic cmd_cancel;
+  logic cmd_rollback;
+  logic shadow_written;
+
+  assign access = psel && penable && (apb_state_q == APB_IDLE) && !apb_ready_q &&
+      mem_all_clear_done;
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      strobe_mask[8*byte_index+:8] = {8{pstrb[byte_index]}};
+    end
+  end
+
+  // Command bits of unstrobed bytes count as zero
+  assign write_bits = pwdata & strobe_mask;
+  assign shadow_locked = commit_pending || rollback_pending;
+
+  // Address decode
+  always_comb begin
+    target = TARGET_NONE;
+    target_bank = 1'b0;
+    table_jet = 1'b0;
+    table_row = paddr[12:5];
+    table_word = paddr[4:2];
+    param_index = paddr[5:2];
+    if (paddr[1:0] == 2'b00) begin
+      if (paddr >= WIN_CAL_A) begin
+        target_bank = (paddr >= WIN_CAL_B);
+        table_jet = paddr[13];
+        if ((paddr < 16'hC000) && (table_word < 3'(APB_WORDS_PER_ROW))) begin
+          if (table_jet) begin
+            if ({1'b0, paddr[12:5]} < 9'(JET_ROWS)) begin
+              target = TARGET_TABLE;
+            end
+          end else begin
+            if (paddr[12:5] < 8'(CAL_ROWS)) begin
+              target = TARGET_TABLE;
+            end
+          end
+        end
+      end else if ((paddr[15:8] == 8'h01) && (paddr[6:2] < 5'(PARAM_WORDS))) begin
+        target = TARGET_PARAM;
+        target_bank = paddr[7];
+        param_index = 4'(paddr[5:2]);
+      end else begin
+        unique case (paddr)
+          REG_ID, REG_CAPS, REG_LINK_STATUS, REG_LANE_ALIGNED_LO, REG_LANE_ALIGNED_HI,
+          REG_BCN, REG_ORBIT, REG_CFG_STATUS, REG_WALK_CRC:
+          target = TARGET_RO;
+          REG_LINK_CTRL: target = TARGET_LINK_CTRL;
+          REG_LANE_MASK_LO: target = TARGET_LANE_MASK_LO;
+          REG_LANE_MASK_HI: target = TARGET_LANE_MASK_HI;
+          REG_ORBIT_LEN: target = TARGET_ORBIT_LEN;
+          REG_ORBIT_PRESET: target = TARGET_ORBIT_PRESET;
+          REG_CFG_CTRL: target = TARGET_CFG_CTRL;
+          REG_COMMIT_CRC: target = TARGET_COMMIT_CRC;
+          REG_COMMIT_ORBIT: target = TARGET_COMMIT_ORBIT;
+          REG_TABLE_CLEAR: target = TARGET_TABLE_CLEAR;
+          default: target = TARGET_NONE;
+        endcase
+      end
+    end
+  end
+
+  // Parameter word view
+  function automatic logic [31:0] param_read(input dct_params_t params,
+                                             input logic [3:0] index);
+    logic [31:0] value;
+    value = '0;
+    unique case (index)
+      4'd0: value[EPOCH_W-1:0] = params.epoch;
+      4'd1: value[LAYER_ET_W-1:0] = params.eg_seed_thr;
+      4'd2: value[RATIO_W-1:0] = params.eg_he_ratio;
+      4'd3: value[RATIO_W-1:0] = params.eg_iso_ratio;
+      4'd4: value[TOWER_ET_W-1:0] = params.jet_seed_thr;
+      4'd5: value[PU_FACTOR_W-1:0] = params.pu_factor;
+      4'd6: value[TOWER_ET_W-1:0] = params.sum_tower_thr;
+      4'd7: value[JET_ET_W-1:0] = params.ht_thr;
+      4'd8: value[PHI_OFFSET_W-1:0] = params.phi_offset;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic dct_params_t param_write(input dct_params_t params, input logic [3:0] index,
+                                              input logic [15:0] value);
+    dct_params_t updated;
+    updated = params;
+    unique case (index)
+      4'd0: updated.epoch = value[EPOCH_W-1:0];
+      4'd1: updated.eg_seed_thr = value[LAYER_ET_W-1:0];
+      4'd2: updated.eg_he_ratio = value[RATIO_W-1:0];
+      4'd3: updated.eg_iso_ratio = value[RATIO_W-1:0];
+      4'd4: updated.jet_seed_thr = value[TOWER_ET_W-1:0];
+      4'd5: updated.pu_factor = value[PU_FACTOR_W-1:0];
+      4'd6: updated.sum_tower_thr = value[TOWER_ET_W-1:0];
+      4'd7: updated.ht_thr = value[JET_ET_W-1:0];
+      4'd8: updated.phi_offset = value[PHI_OFFSET_W-1:0];
+      default: updated = params;
+    endcase
+    return updated;
+  endfunction
+
+  // Read view
+  always_comb begin
+    read_value = '0;
+    unique case (paddr)
+      REG_ID: read_value = ID_VALUE;
+      REG_CAPS: begin
+        read_value[0] = EGM_EN;
+        read_value[1] = SPY_EN;
+        read_value[15:8] = 8'(LANES);
+        read_value[23:16] = 8'(CORE);
+      end
+      REG_LINK_CTRL: read_value[1] = lnk_cfg_force_pending;
+      REG_LINK_STATUS: read_value[1:0] = {lnk_cfg_seeking, lnk_cfg_locked};
+      REG_LANE_MASK_LO: read_value = lane_mask_q[31:0];
+      REG_LANE_MASK_HI: read_value = lane_mask_q[63:32];
+      REG_LANE_ALIGNED_LO: read_value = 32'(64'(lnk_cfg_aligned));
+      REG_LANE_ALIGNED_HI: read_value = 32'(64'(lnk_cfg_aligned) >> 32);
+      REG_ORBIT_LEN: read_value[BCN_W-1:0] = orbit_len_q;
+      REG_ORBIT_PRESET: read_value[ORBIT_W-1:0] = orbit_preset_q;
+      REG_BCN: read_value[BCN_W-1:0] = lnk_all_timing.bcn;
+      REG_ORBIT: read_value[ORBIT_W-1:0] = lnk_all_timing.orbit;
+      REG_CFG_STATUS: begin
+        read_value[0] = active_bank;
+        read_value[1] = commit_pending;
+        read_value[2] = armed;
+        read_value[3] = rollback_pending;
+        read_value[4] = shadow_in_use;
+        read_value[5] = configured[active_bank];
+        read_value[6] = dirty;
+        read_value[7] = 1'b0;
+        read_value[11:8] = result;
+        read_value[23:16] = params_q[active_bank].epoch;
+      end
+      REG_COMMIT_CRC: read_value = commit_crc_q;
+      REG_COMMIT_ORBIT: read_value[ORBIT_W-1:0] = commit_orbit_q;
+      REG_WALK_CRC: read_value = walk_crc;
+      default: read_value = '0;
+    endcase
+    if (target == TARGET_PARAM) begin
+      read_value = param_read(params_q[target_bank], param_index);
+    end
+  end
+
+  // Value a partial write leaves behind
+  always_comb begin
+    unique case (target)
+      TARGET_LANE_MASK_LO: current_value = lane_mask_q[31:0];
+      TARGET_LANE_MASK_HI: current_value = lane_mask_q[63:32];
+      TARGET_ORBIT_LEN: current_value = 32'(orbit_len_q);
+      TARGET_ORBIT_PRESET: current_value = 32'(orbit_preset_q);
+      TARGET_COMMIT_CRC: current_value = commit_crc_q;
+      TARGET_COMMIT_ORBIT: current_value = 32'(commit_orbit_q);
+      TARGET_PARAM: current_value = param_read(params_q[target_bank], param_index);
+      default: current_value = '0;
+    endcase
+  end
+
+  assign merged_value = (current_value & ~strobe_mask) | write_bits;
+
+  // Command checks
+  assign bank_writable = (target_bank != active_bank) && !shadow_in_use && !shadow_locked;
+  assign commit_ok = !commit_pending && !rollback_pending && lnk_cfg_locked;
+  assign cancel_ok = commit_pending || rollback_pending;
+  assign rollback_ok = swapped && !dirty && !commit_pending && !rollback_pending &&
+      lnk_cfg_locked;
+  assign clear_row = write_bits[16];
+  assign clear_bank = write_bits[17];
+  assign clear_ok = (clear_row != clear_bank) && (write_bits[13] != active_bank) &&
+      !shadow_in_use && !shadow_locked &&
+      (clear_bank || (write_bits[12] ? (write_bits[8:0] < 9'(JET_ROWS))
+                                      : (write_bits[8:0] < 9'(CAL_ROWS))));
+
+  always_comb begin
+    write_error = 1'b0;
+    unique case (target)
+      TARGET_NONE, TARGET_RO: write_error = 1'b1;
+      TARGET_ORBIT_LEN: write_error = (merged_value[BCN_W-1:0] < ORBIT_LEN_FLOOR);
+      TARGET_COMMIT_CRC, TARGET_COMMIT_ORBIT: write_error = commit_pending;
+      TARGET_PARAM: begin
+        write_error = !bank_writable ||
+            ((param_index == 4'(PAR_PHI_OFFSET)) &&
+             (merged_value[PHI_OFFSET_W-1:0] >= PHI_OFFSET_LIMIT)) ||
+            ((param_index == 4'(PAR_PHI_OFFSET)) && (merged_value[31:PHI_OFFSET_W] != '0));
+      end
+      TARGET_CFG_CTRL: begin
+        unique case (write_bits[2:0])
+          3'b001: write_error = !commit_ok;
+          3'b010: write_error = !cancel_ok;
+          3'b100: write_error = !rollback_ok;
+          3'b000: write_error = 1'b0;
+          default: write_error = 1'b1;
+        endcase
+      end
+      TARGET_TABLE_CLEAR: write_error = !clear_ok;
+      TARGET_TABLE: write_error = !bank_writable;
+      default: write_error = 1'b0;
+    endcase
+  end
+
+  assign table_write_ok = pwrite && !write_error;
+  assign table_request = access &&
+      (((target == TARGET_TABLE) && (!pwrite || table_write_ok)) ||
+       ((target == TARGET_TABLE_CLEAR) && pwrite && !write_error));
+
+  assign cmd_commit = access && pwrite && (target == TARGET_CFG_CTRL) && !write_error &&
+      (write_bits[2:0] == 3'b001);
+  assign cmd_cancel = access && pwrite && (target == TARGET_CFG_CTRL) && !write_error &&
+      (write_bits[2:0] == 3'b010);
+  assign cmd_rollback = access && pwrite && (target == TARGET_CFG_CTRL) && !write_error &&
+      (write_bits[2:0] == 3'b100);
+
+  // Port arbitration: APB first, the walk when the port is idle
+  assign port_free = !req_q.valid;
+  assign walk_granted = port_free && walk_request && (apb_state_q == APB_IDLE) && !access;
+
+  // APB transfer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+      apb_ready_q <= 1'b0;
+      apb_error_q <= 1'b0;
+      apb_rdata_q <= '0;
+    end else begin
+      unique case (apb_state_q)
+        APB_IDLE: begin
+          apb_ready_q <= 1'b0;
+          if (access) begin
+            if (table_request) begin
+              apb_state_q <= APB_TABLE;
+            end else begin
+              apb_state_q <= APB_RESPOND;
+              apb_ready_q <= 1'b1;
+              apb_error_q <= pwrite ? write_error : (target == TARGET_NONE);
+              apb_rdata_q <= (pwrite || (target == TARGET_NONE)) ? '0 : read_value;
+            end
+          end
+        end
+        APB_TABLE: begin
+          if (req_q.valid && !req_from_walk_q && mem_cfg_rsp.done) begin
+            apb_state_q <= APB_RESPOND;
+            apb_ready_q <= 1'b1;
+            apb_error_q <= mem_cfg_rsp.error;
+            apb_rdata_q <= (pwrite || mem_cfg_rsp.error) ? '0 : mem_cfg_rsp.rdata;
+          end
+        end
+        APB_RESPOND: begin
+          apb_state_q <= APB_IDLE;
+          apb_ready_q <= 1'b0;
+        end
+        default: apb_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  assign pready = apb_ready_q;
+  assign pslverr = apb_ready_q && apb_error_q;
+  assign prdata = apb_ready_q ? apb_rdata_q : '0;
+
+  // Table request port
+  logic apb_table_pending_q;
+  dct_tbl_req_t apb_table_req_q;
+  dct_tbl_req_t apb_table_req;
+
+  always_comb begin
+    apb_table_req = '0;
+    apb_table_req.valid = 1'b1;
+    apb_table_req.wdata = pwdata;
+    apb_table_req.strb = pstrb;
+    if (target == TARGET_TABLE_CLEAR) begin
+      apb_table_req.op = clear_bank ? TBL_OP_BANK_CLEAR : TBL_OP_ROW_CLEAR;
+      apb_table_req.table_jet = write_bits[12];
+      apb_table_req.bank = write_bits[13];
+      apb_table_req.row = write_bits[7:0];
+    end else begin
+      apb_table_req.op = pwrite ? TBL_OP_WRITE : TBL_OP_READ;
+      apb_table_req.table_jet = table_jet;
+      apb_table_req.bank = target_bank;
+      apb_table_req.row = table_row;
+      apb_table_req.word = table_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_table_pending_q <= 1'b0;
+      apb_table_req_q <= '0;
+    end else if (table_request) begin
+      apb_table_pending_q <= 1'b1;
+      apb_table_req_q <= apb_table_req;
+    end else if (apb_table_pending_q && port_free) begin
+      apb_table_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q <= '0;
+      req_from_walk_q <= 1'b0;
+    end else if (req_q.valid) begin
+      if (mem_cfg_rsp.done) begin
+        req_q.valid <= 1'b0;
+      end
+    end else if (apb_table_pending_q) begin
+      req_q <= apb_table_req_q;
+      req_from_walk_q <= 1'b0;
+    end else if (walk_granted) begin
+      req_q <= '0;
+      req_q.valid <= 1'b1;
+      req_q.op <= TBL_OP_WALK;
+      req_q.bank <= ~active_bank;
+      req_from_walk_q <= 1'b1;
+    end
+  end
+
+  // A swap can put the bank of a waiting read in use, so in_use follows the
+  // pointer live instead of being latched with the request
+  always_comb begin
+    cfg_mem_req = req_q;
+    cfg_mem_req.in_use = (req_q.bank == active_bank) || shadow_in_use;
+  end
+
+  // Plain registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_mask_q <= '0;
+      orbit_len_q <= ORBIT_LEN_RESET;
+      orbit_preset_q <= '0;
+      commit_crc_q <= '0;
+      commit_orbit_q <= '0;
+    end else if (access && pwrite && !write_error) begin
+      unique case (target)
+        TARGET_LANE_MASK_LO: lane_mask_q[31:0] <= merged_value & LANE_BITS[31:0];
+        TARGET_LANE_MASK_HI: lane_mask_q[63:32] <= merged_value & LANE_BITS[63:32];
+        TARGET_ORBIT_LEN: orbit_len_q <= merged_value[BCN_W-1:0];
+        TARGET_ORBIT_PRESET: orbit_preset_q <= merged_value[ORBIT_W-1:0];
+        TARGET_COMMIT_CRC: commit_crc_q <= merged_value;
+        TARGET_COMMIT_ORBIT: commit_orbit_q <= merged_value[ORBIT_W-1:0];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Banked parameters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      params_q <= {PARAMS_RESET, PARAMS_RESET};
+    end else if (access && pwrite && !write_error && (target == TARGET_PARAM)) begin
+      params_q[target_bank] <= param_write(params_q[target_bank], param_index, merged_value[15:0]);
+    end
+  end
+
+  // Link commands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_q <= 1'b0;
+      force_lock_q <= 1'b0;
+    end else begin
+      resync_q <= access && pwrite && (target == TARGET_LINK_CTRL) && write_bits[0];
+      force_lock_q <= access && pwrite && (target == TARGET_LINK_CTRL) && write_bits[1];
+    end
+  end
+
+  // A shadow write, row clear or bank clear that went through
+  assign shadow_written = req_q.valid && !req_from_walk_q && mem_cfg_rsp.done &&
+      !mem_cfg_rsp.error && (req_q.op != TBL_OP_READ);
+
+  dct_cfg_swap u_swap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lnk_all_timing(lnk_all_timing),
+      .lnk_cfg_locked(lnk_cfg_locked),
+      .apb_swap_commit(cmd_commit),
+      .apb_swap_cancel(cmd_cancel),
+      .apb_swap_rollback(cmd_rollback),
+      .apb_swap_shadow_written(shadow_written || (access && pwrite && !write_error &&
+                                                  (target == TARGET_PARAM))),
+      .apb_swap_commit_crc(commit_crc_q),
+      .apb_swap_commit_orbit(commit_orbit_q),
+      .apb_swap_params(params_q),
+      .swap_apb_walk_request(walk_request),
+      .apb_swap_walk_granted(walk_granted),
+      .mem_cfg_walk(mem_cfg_walk),
+      .mem_cfg_scrub_ue(mem_cfg_scrub_ue),
+      .mem_cfg_scrub_ue_bank(mem_cfg_scrub_ue_bank),
+      .swap_all_active_bank(active_bank),
+      .swap_cal_bank(cfg_cal_bank),
+      .swap_out_configured(configured),
+      .swap_apb_shadow_in_use(shadow_in_use),
+      .swap_apb_commit_pending(commit_pending),
+      .swap_apb_armed(armed),
+      .swap_apb_rollback_pending(rollback_pending),
+      .swap_apb_dirty(dirty),
+      .swap_apb_swapped(swapped),
+      .swap_apb_result(result),
+      .swap_apb_walk_crc(walk_crc)
+  );
+
+  assign cfg_all_params = params_q;
+  assign cfg_out_configured = configured;
+  assign cfg_lnk_lane_mask = lane_mask_q[LANES-1:0];
+  assign cfg_lnk_orbit_len = orbit_len_q;
+  assign cfg_lnk_orbit_preset = orbit_preset_q;
+  assign cfg_lnk_resync = resync_q;
+  assign cfg_lnk_force_lock = force_lock_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^pprot;
+
+endmodule

@@ -1,0 +1,288 @@
+// Bank pointer, commit, rollback and drain
+//
+// A commit waits for the shadow to leave its drain, asks for a checksum walk of
+// the shadow tables, folds the shadow parameter block into the CRC one word a
+// cycle, and arms if the CRC matches and the target orbit lies ahead. The
+// pointer flips at phase 0 of the BC0 crossing of the target orbit, or of the
+// next BC0 crossing for a rollback. The old bank then drains for DRAIN_XINGS
+// phase 0s before shadow-side access to it is allowed again.
+
+module dct_cfg_swap
+  import dct_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input dct_timing_t lnk_all_timing,
+    input logic lnk_cfg_locked,
+
+    // Commands, already checked by the register file
+    input logic apb_swap_commit,
+    input logic apb_swap_cancel,
+    input logic apb_swap_rollback,
+    input logic apb_swap_shadow_written,
+    input logic [31:0] apb_swap_commit_crc,
+    input logic [ORBIT_W-1:0] apb_swap_commit_orbit,
+    input dct_params_t [1:0] apb_swap_params,
+
+    // Walk through the shared table request port
+    output logic swap_apb_walk_request,
+    input logic apb_swap_walk_granted,
+    input dct_walk_rsp_t mem_cfg_walk,
+    input logic mem_cfg_scrub_ue,
+    input logic mem_cfg_scrub_ue_bank,
+
+    // State
+    output logic swap_all_active_bank,
+    output logic swap_cal_bank,
+    output logic [1:0] swap_out_configured,
+    output logic swap_apb_shadow_in_use,
+    output logic swap_apb_commit_pending,
+    output logic swap_apb_armed,
+    output logic swap_apb_rollback_pending,
+    output logic swap_apb_dirty,
+    output logic swap_apb_swapped,
+    output dct_result_e swap_apb_result,
+    output logic [31:0] swap_apb_walk_crc
+);
+
+  typedef enum logic [2:0] {
+    COMMIT_IDLE,
+    COMMIT_DRAIN_WAIT,
+    COMMIT_WALK,
+    COMMIT_PARAMS,
+    COMMIT_CHECK,
+    COMMIT_ARMED
+  } commit_state_e;
+
+  localparam int DRAIN_W = $clog2(DRAIN_XINGS + 1);
+  localparam logic [ORBIT_W-1:0] FUTURE_LIMIT = ORBIT_W'((1 << (ORBIT_W - 1)) - 1);
+
+  commit_state_e commit_state_q;
+  logic active_bank_q;
+  logic [1:0] configured_q;
+  logic [DRAIN_W-1:0] drain_count_q;
+  logic rollback_pending_q;
+  logic dirty_q;
+  logic swapped_q;
+  dct_result_e result_q;
+  logic [31:0] crc_q;
+  logic walk_ue_q;
+  logic [3:0] param_index_q;
+  logic [31:0] walk_crc_q;
+  logic walk_issued_q;
+
+  logic shadow_bank;
+  logic phase0_bc0;
+  logic commit_flip;
+  logic rollback_flip;
+  logic flip;
+  logic shadow_ue;
+  logic commit_abort;
+  logic rollback_abort;
+  logic [31:0] param_word;
+  logic [31:0] crc_next;
+  logic [31:0] crc_final;
+  logic [ORBIT_W-1:0] orbit_ahead;
+  logic target_ahead;
+  dct_params_t shadow_params;
+
+  assign shadow_bank = ~active_bank_q;
+  assign shadow_params = apb_swap_params[shadow_bank];
+
+  // Swap point
+  assign phase0_bc0 = lnk_all_timing.running && (lnk_all_timing.phase == '0) &&
+      (lnk_all_timing.bcn == '0);
+  assign commit_flip = (commit_state_q == COMMIT_ARMED) && phase0_bc0 &&
+      (lnk_all_timing.orbit == apb_swap_commit_orbit);
+  assign rollback_flip = rollback_pending_q && phase0_bc0;
+  assign flip = commit_flip || rollback_flip;
+
+  // The crossing starting now already takes the new bank
+  assign swap_cal_bank = flip ? shadow_bank : active_bank_q;
+
+  // Reasons to give up
+  assign shadow_ue = mem_cfg_scrub_ue && (mem_cfg_scrub_ue_bank == shadow_bank);
+  assign commit_abort = (commit_state_q != COMMIT_IDLE) && !commit_flip &&
+      (!lnk_cfg_locked || apb_swap_cancel || shadow_ue);
+  assign rollback_abort = rollback_pending_q && !rollback_flip &&
+      (!lnk_cfg_locked || apb_swap_cancel);
+
+  // Parameter words in register order
+  always_comb begin
+    param_word = '0;
+    unique case (param_index_q)
+      4'd0: param_word[EPOCH_W-1:0] = shadow_params.epoch;
+      4'd1: param_word[LAYER_ET_W-1:0] = shadow_params.eg_seed_thr;
+      4'd2: param_word[RATIO_W-1:0] = shadow_params.eg_he_ratio;
+      4'd3: param_word[RATIO_W-1:0] = shadow_params.eg_iso_ratio;
+      4'd4: param_word[TOWER_ET_W-1:0] = shadow_params.jet_seed_thr;
+      4'd5: param_word[PU_FACTOR_W-1:0] = shadow_params.pu_factor;
+      4'd6: param_word[TOWER_ET_W-1:0] = shadow_params.sum_tower_thr;
+      4'd7: param_word[JET_ET_W-1:0] = shadow_params.ht_thr;
+      4'd8: param_word[PHI_OFFSET_W-1:0] = shadow_params.phi_offset;
+      default: param_word = '0;
+    endcase
+  end
+
+  assign crc_next = dct_crc_pkg::crc32_word(crc_q, param_word);
+  assign crc_final = crc_q ^ dct_crc_pkg::CRC32_XOROUT;
+  assign orbit_ahead = apb_swap_commit_orbit - lnk_all_timing.orbit;
+  assign target_ahead = (orbit_ahead != '0) && (orbit_ahead <= FUTURE_LIMIT);
+
+  assign swap_apb_walk_request = (commit_state_q == COMMIT_WALK) && !walk_issued_q;
+
+  // Commit sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_state_q <= COMMIT_IDLE;
+      crc_q <= dct_crc_pkg::CRC32_INIT;
+      walk_ue_q <= 1'b0;
+      param_index_q <= '0;
+      walk_issued_q <= 1'b0;
+    end else if (commit_abort || commit_flip) begin
+      commit_state_q <= COMMIT_IDLE;
+      walk_issued_q <= 1'b0;
+    end else begin
+      unique case (commit_state_q)
+        COMMIT_IDLE: begin
+          if (apb_swap_commit) begin
+            commit_state_q <= COMMIT_DRAIN_WAIT;
+          end
+        end
+        COMMIT_DRAIN_WAIT: begin
+          if (drain_count_q == '0) begin
+            commit_state_q <= COMMIT_WALK;
+            crc_q <= dct_crc_pkg::CRC32_INIT;
+            walk_ue_q <= 1'b0;
+            param_index_q <= '0;
+            walk_issued_q <= 1'b0;
+          end
+        end
+        COMMIT_WALK: begin
+          if (apb_swap_walk_granted) begin
+            walk_issued_q <= 1'b1;
+          end
+          if (walk_issued_q && mem_cfg_walk.done) begin
+            commit_state_q <= COMMIT_PARAMS;
+            crc_q <= mem_cfg_walk.crc;
+            walk_ue_q <= mem_cfg_walk.ue;
+          end
+        end
+        COMMIT_PARAMS: begin
+          crc_q <= crc_next;
+          param_index_q <= param_index_q + 4'd1;
+          if (param_index_q == 4'(PARAM_WORDS - 1)) begin
+            commit_state_q <= COMMIT_CHECK;
+          end
+        end
+        COMMIT_CHECK: begin
+          if (!walk_ue_q && (crc_final == apb_swap_commit_crc) && target_ahead) begin
+            commit_state_q <= COMMIT_ARMED;
+          end else begin
+            commit_state_q <= COMMIT_IDLE;
+          end
+        end
+        COMMIT_ARMED: begin
+          commit_state_q <= COMMIT_ARMED;
+        end
+        default: commit_state_q <= COMMIT_IDLE;
+      endcase
+    end
+  end
+
+  // Checksum of the last walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_crc_q <= '0;
+    end else if (commit_state_q == COMMIT_CHECK) begin
+      walk_crc_q <= crc_final;
+    end
+  end
+
+  // Rollback request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rollback_pending_q <= 1'b0;
+    end else if (rollback_flip || rollback_abort) begin
+      rollback_pending_q <= 1'b0;
+    end else if (apb_swap_rollback) begin
+      rollback_pending_q <= 1'b1;
+    end
+  end
+
+  // Pointer, configured banks and drain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_bank_q <= 1'b0;
+      configured_q <= '0;
+      swapped_q <= 1'b0;
+    end else if (flip) begin
+      active_bank_q <= shadow_bank;
+      swapped_q <= 1'b1;
+      if (commit_flip) begin
+        configured_q[shadow_bank] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_count_q <= '0;
+    end else if (flip) begin
+      drain_count_q <= DRAIN_W'(DRAIN_XINGS);
+    end else if ((lnk_all_timing.phase == '0) && (drain_count_q != '0)) begin
+      drain_count_q <= drain_count_q - 1'b1;
+    end
+  end
+
+  // Shadow written since the last swap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_q <= 1'b0;
+    end else if (flip) begin
+      dirty_q <= 1'b0;
+    end else if (apb_swap_shadow_written) begin
+      dirty_q <= 1'b1;
+    end
+  end
+
+  // Result of the last commit or rollback
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q <= RESULT_NONE;
+    end else if (commit_flip) begin
+      result_q <= RESULT_OK;
+    end else if (rollback_flip) begin
+      result_q <= RESULT_ROLLBACK;
+    end else if (commit_abort || rollback_abort) begin
+      if (!lnk_cfg_locked) begin
+        result_q <= RESULT_RESYNC;
+      end else if (apb_swap_cancel) begin
+        result_q <= RESULT_CANCELLED;
+      end else begin
+        result_q <= RESULT_UE;
+      end
+    end else if (commit_state_q == COMMIT_CHECK) begin
+      if (walk_ue_q) begin
+        result_q <= RESULT_UE;
+      end else if (crc_final != apb_swap_commit_crc) begin
+        result_q <= RESULT_MISMATCH;
+      end else if (!target_ahead) begin
+        result_q <= RESULT_PAST;
+      end
+    end
+  end
+
+  assign swap_all_active_bank = active_bank_q;
+  assign swap_out_configured = configured_q;
+  assign swap_apb_shadow_in_use = (drain_count_q != '0);
+  assign swap_apb_commit_pending = (commit_state_q != COMMIT_IDLE);
+  assign swap_apb_armed = (commit_state_q == COMMIT_ARMED);
+  assign swap_apb_rollback_pending = rollback_pending_q;
+  assign swap_apb_dirty = dirty_q;
+  assign swap_apb_swapped = swapped_q;
+  assign swap_apb_result = result_q;
+  assign swap_apb_walk_crc = walk_crc_q;
+
+endmodule

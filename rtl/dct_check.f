@@ -1,0 +1,14 @@
+rtl/check/dct_cal_chk.sv
+rtl/check/dct_cfg_chk.sv
+rtl/check/dct_egm_chk.sv
+rtl/check/dct_jet_chk.sv
+rtl/check/dct_lnk_chk.sv
+rtl/check/dct_mem_chk.sv
+rtl/check/dct_mem_maint_chk.sv
+rtl/check/dct_mem_slice_chk.sv
+rtl/check/dct_out_chk.sv
+rtl/check/dct_rs_dec_bind.sv
+rtl/check/dct_rs_dec_chk.sv
+rtl/check/dct_sram_sp_chk.sv
+rtl/check/dct_srt_chk.sv
+rtl/check/dct_sum_chk.sv
