@@ -40,7 +40,7 @@ TOKEN = re.compile(
     r"\s+|\d+'[sS]?[bBdDhHoO][0-9a-fA-F_xXzZ]+|'[01xXzZ]|\d+|[A-Za-z_$][\w$]*"
     r"|<<<|>>>|===|!==|<<|>>|<=|>=|==|!=|&&|\|\||\+:|-:|\+\+|--|\+=|-=|\|=|&=|\^=|->|."
 )
-DECLARATION = re.compile(
+SKIPPED = re.compile(
     r"^(input|output|inout|logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|import"
     r"|module|endmodule|package|endpackage|struct|enum|always_ff|always_comb|assert|cover|bind)\b"
 )
@@ -53,7 +53,7 @@ OPERAND_END = re.compile(r"^([A-Za-z_$][\w$]*|\d.*|'[01xXzZ]|\)|\]|\})$")
 
 
 def code_lines(path):
-    """Yield (number, code, continued, kind) for statement lines outside ports, functions and declarations."""
+    """Yield (number, text, continued, kind) for statement lines outside ports, functions and declarations."""
     in_ports = False
     in_function = False
     previous_end = ";"
@@ -81,7 +81,7 @@ def code_lines(path):
         if in_function:
             in_function = not code.startswith("endfunction")
             continue
-        if DECLARATION.match(code) or TYPED_DECLARATION.match(code):
+        if SKIPPED.match(code) or TYPED_DECLARATION.match(code):
             continue
         if re.match(r"^for\s*\(", code):
             continue

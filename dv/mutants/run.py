@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
+
+import argparse
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WORK = ROOT / "build/mutants"
+COLUMNS = ["id", "unit", "class", "file", "line", "test", "old", "new", "waiver"]
+MAX_WAIVERS = 2
+EQUIVALENT = "equivalent:"
+
+
+def read_table():
+    rows = []
+    for number, text in enumerate(TABLE.read_text().splitlines(), 1):
+        if not text or text.startswith("#") or text.startswith("id\t"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"run: {TABLE.name} line {number} has {len(fields)} columns, not {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def child_environment():
+    # The outer make must not hand its job server or flags to the builds in the copies.
+    env = {key: value for key, value in os.environ.items()
+           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    env.setdefault("TMPDIR", "/tmp")
+    return env
+
+
+def run(command, cwd, log, timeout):
+    """Run a shell command in its own process group. Returns (exit code or None on time-out, seconds)."""
+    start = time.monotonic()
+    with open(log, "a") as out:
+        out.write(f"$ {command}\n")
+        out.flush()
+        process = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   env=child_environment(), start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    return code, time.monotonic() - start
+
+
+def test_command(copy, test):
+    for text in (copy / "dv/tests.list").read_text().splitlines():
+        fields = [field.strip() for field in text.split("|")]
+        if not text.startswith("#") and len(fields) > 1 and fields[0] == test:
+            return fields[1]
+    return None
+
+
+def build_command(copy, command, jobs):
+    """The make call that builds what a test command runs, or None if it cannot be told."""
+    binary = re.search(r"build/test-unit/[\w-]+/Vtb", command)
+    if binary:
+        return f"make -s --no-print-directory JOBS={jobs} {binary.group()}"
+    words = shlex.split(command)
+    if not words or words[0] != "make":
+        return None
+    settings = [word for word in words[1:] if "=" in word and not word.startswith("-")]
+    targets = [word for word in words[1:] if "=" not in word and not word.startswith("-")]
+
+    # A make test target builds its prerequisites, so those are the build.
+    database = subprocess.run(["make", "-pq", *settings, *targets], cwd=copy, capture_output=True, text=True,
+                              env=child_environment()).stdout
+    prerequisites = []
+    for target in targets:
+        match = re.search(rf"^{re.escape(target)}:(?!=)(.*)$", database, re.M)
+        if not match:
+            return None
+        prerequisites += match.group(1).split("|")[0].split()
+    if not prerequisites:
+        return None
+    return "make -s --no-print-directory " + " ".join(settings + prerequisites)
+
+
+def prepare(copy, row):
+    """Copy the tree and apply the row. Returns a note, or raises ValueError for a stale row."""
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    shutil.copy2(ROOT / "Makefile", copy / "Makefile")
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
+    if row is None:
+        return ""
+
+    path = copy / row["file"]
+    if not path.exists():
+        raise ValueError(f"{row['file']} is gone")
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    note = ""
+    if not (0 <= index < len(lines) and lines[index].strip() == row["old"]):
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            raise ValueError(f"old text not on line {row['line']} and found {len(matches)} times elsewhere")
+        index = matches[0]
+        note = f"line moved to {index + 1}"
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    ending = "\n" if text.endswith("\n") else ""
+    if row["new"] == row["old"]:
+        raise ValueError("new text equals old text")
+    lines[index] = indent + row["new"] + ending
+    path.write_text("".join(lines))
+    return note
+
+
+def prove(copy, row, jobs, timeout):
+    """Run the row's eqy proof of the copy against the product RTL. Returns (passed, detail)."""
+    template = ROOT / "dv/mutants/equivalence" / f"{row['id']}.eqy"
+    if not template.exists():
+        return False, f"no proof dv/mutants/equivalence/{template.name}"
+    script = copy / f"{row['id']}.eqy"
+    script.write_text(template.read_text().replace("@GOLD@", str(ROOT / "rtl")).replace("@GATE@", str(copy / "rtl")))
+    log = copy / "eqy.log"
+    code, seconds = run(f"eqy -f -j {jobs} -d eqy {script.name}", copy, log, timeout)
+    text = log.read_text(errors="replace")
+    if code == 0 and "DONE (PASS, rc=0)" in text:
+        return True, f"eqy proved it equivalent in {seconds:.0f} s"
+    return False, "eqy did not prove it equivalent" + (" in time" if code is None else "")
+
+
+def excerpt(log):
+    text = Path(log).read_text(errors="replace").splitlines()
+    for line in text:
+        if re.search(r"ERROR|%Error|FAIL|Assertion|mismatch", line):
+            return line.strip()[:160]
+    return text[-1].strip()[:160] if text else ""
+
+
+def execute(job, args):
+    name, row, test = job
+    copy = WORK / name
+    result = {"name": name, "row": row, "test": test, "note": "", "build": 0.0, "time": 0.0, "detail": ""}
+    try:
+        result["note"] = prepare(copy, row)
+    except ValueError as error:
+        result.update(status="STALE", detail=str(error))
+        return result
+
+    command = test_command(copy, test)
+    build = command and build_command(copy, command, args.build_jobs)
+    if not command or not build:
+        result.update(status="ERROR", detail=f"no test {test} in dv/tests.list, or no build step for it")
+        return result
+
+    proof = None
+    if row is not None and row["waiver"].startswith(EQUIVALENT):
+        proof = prove(copy, row, args.prove_jobs, args.prove_timeout)
+
+    build_log = copy / "build.log"
+    test_log = copy / "test.log"
+    code, result["build"] = run(build, copy, build_log, args.build_timeout)
+    if code != 0:
+        status = "BUILD-TIMEOUT" if code is None else "NO-BUILD"
+        result.update(status=status, detail=excerpt(build_log))
+        return result
+
+    code, result["time"] = run(command, copy, test_log, args.timeout)
+    if code is None:
+        result.update(status="TIMEOUT", detail=f"no result in {args.timeout} s")
+    elif row is None:
+        result.update(status="PASS" if code == 0 else "FAIL", detail=excerpt(test_log))
+    else:
+        result.update(status="SURVIVED" if code == 0 else "KILLED", detail=excerpt(test_log))
+        if proof and code == 0:
+            result.update(status="EQUIVALENT" if proof[0] else "UNPROVED", detail=proof[1])
+        elif proof:
+            result["detail"] += f" (marked equivalent, {proof[1]})"
+    if not args.keep:
+        for folder in ("build", "obj_dir", "eqy"):
+            shutil.rmtree(copy / folder, ignore_errors=True)
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="mutant ids to run, all rows if none")
+    parser.add_argument("--jobs", type=int, default=6, help="mutants built and run at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs inside one build")
+    parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one test run, seconds")
+    parser.add_argument("--build-timeout", type=int, default=1200, help="wall-clock limit of one build, seconds")
+    parser.add_argument("--prove-jobs", type=int, default=4, help="eqy jobs for one equivalence proof")
+    parser.add_argument("--prove-timeout", type=int, default=900, help="wall-clock limit of one proof, seconds")
+    parser.add_argument("--no-baseline", action="store_true", help="skip the runs of the unchanged tree")
+    parser.add_argument("--keep", action="store_true", help="keep the build products of every copy")
+    args = parser.parse_args()
+
+    rows = read_table()
+    waived = [row for row in rows if row["waiver"].strip() and not row["waiver"].startswith(EQUIVALENT)]
+    problems = []
+    if len(waived) > MAX_WAIVERS:
+        problems.append(f"{len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+    known = {row["id"] for row in rows}
+    unknown = [name for name in args.ids if name not in known]
+    if unknown:
+        sys.exit(f"run: no mutant {' '.join(unknown)} in the table")
+    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
+
+    # Every test runs on the unchanged tree too, so that a test that already fails kills nothing.
+    # Rows with a proof go first, because eqy takes longest.
+    selected.sort(key=lambda row: not row["waiver"].startswith(EQUIVALENT))
+    jobs = [(row["id"], row, row["test"]) for row in selected]
+    if not args.no_baseline:
+        jobs = [(f"baseline-{test}", None, test) for test in sorted({row["test"] for row in selected})] + jobs
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda job: execute(job, args), jobs))
+    elapsed = time.monotonic() - start
+
+    # Report
+    counts = {}
+    with open(WORK / "results.tsv", "w") as table:
+        table.write("id\ttest\tstatus\tbuild_s\ttest_s\tdetail\n")
+        for result in results:
+            row = result["row"]
+            status = result["status"]
+            counts[status] = counts.get(status, 0) + 1
+            where = f"{row['file']}:{row['line']}" if row else "unchanged tree"
+            note = f" ({result['note']})" if result["note"] else ""
+            print(f"{result['name']:22} {status:9} {result['test']:12} {where}{note}  "
+                  f"build {result['build']:.0f} s, test {result['time']:.0f} s")
+            if result["detail"]:
+                print(f"{'':22} {result['detail']}")
+            table.write(f"{result['name']}\t{result['test']}\t{status}\t{result['build']:.0f}\t"
+                        f"{result['time']:.0f}\t{result['detail']}\n")
+            if row is None and status != "PASS":
+                problems.append(f"{result['test']} does not pass on the unchanged tree ({status})")
+            elif row is not None and status == "SURVIVED" and not row["waiver"].strip():
+                problems.append(f"{row['id']} survived")
+            elif row is not None and status in ("NO-BUILD", "STALE"):
+                problems.append(f"{row['id']} is {status}, so its row must leave the table")
+            elif row is not None and status == "UNPROVED":
+                problems.append(f"{row['id']} survived and {result['detail']}")
+            elif row is not None and status not in ("KILLED", "SURVIVED", "EQUIVALENT"):
+                problems.append(f"{row['id']} has no result ({status})")
+
+    mutants = [result for result in results if result["row"] is not None]
+    killed = sum(result["status"] == "KILLED" for result in mutants)
+    survived = sum(result["status"] == "SURVIVED" for result in mutants)
+    equivalent = sum(result["status"] == "EQUIVALENT" for result in mutants)
+    waived_survivors = sum(result["status"] == "SURVIVED" and result["row"]["waiver"].strip() != ""
+                           for result in mutants)
+    other = len(mutants) - killed - survived - equivalent
+    print(f"mutants: {len(mutants)} run, {killed} killed, {equivalent} proved equivalent, {survived} survived "
+          f"({waived_survivors} waived), {other} without a result, in {elapsed / 60:.1f} min")
+    for problem in problems:
+        print(f"mutants: {problem}")
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
