@@ -94,6 +94,24 @@ test:
 	-@$(MAKE) --no-print-directory -k test-bins
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test dv/tests.list
 
+# Formal proofs
+.PHONY: formal
+formal: formal-codec
+
+# Protocol model, outside CI
+RUMUR ?= rumur
+MODEL_CC ?= cc
+
+.PHONY: model
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "model: rumur not found (Debian package rumur)"; exit 1; }
+	@mkdir -p build/model
+	$(RUMUR) --pack-state off --output build/model/table_access.c dv/model/table_access.m
+	$(MODEL_CC) -std=c11 -O2 -mcx16 -o build/model/table_access build/model/table_access.c -lpthread
+	@build/model/table_access > build/model/table_access.log 2>&1 \
+	  || { sed -n '/error trace/,$$p' build/model/table_access.log; exit 1; }
+	@grep -E "No error found|states, " build/model/table_access.log
+
 clean:
 	rm -rf build
 
