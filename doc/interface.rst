@@ -202,7 +202,8 @@ Crossing timing
 ---------------
 
 A crossing is nine cycles. A phase counter runs 0 to 8 from the end of the
-post-reset bank clear, whether or not the lanes are locked. Phases 0 to 7
+post-reset bank clear, whether or not the lanes are locked. It holds at 8
+during the clear, and the first phase 0 is the cycle after the clear ends. Phases 0 to 7
 belong to the datapath and phase 8 to table maintenance. Phase 0 is the cycle
 in which the calibration stage issues its first table read for a crossing.
 
@@ -222,9 +223,14 @@ output word of crossing n is presented in cycle ``A_n + 72``, on both output
 lanes, and the nine words follow in consecutive cycles. This holds for every
 crossing, whatever the data, the lane errors or the configuration.
 
-The alignment point is 4 cycles after the earliest lane of the lock window
-(see `Lock`_). If that lane presents word 8 of crossing n at the input ports
-in cycle E, then ``A_n = E + 4`` and the output starts in cycle ``E + 76``.
+Phase 0 of crossing n, in which its first CAL rows are read, is cycle
+``A_n + 2``, so the first output word leaves 70 cycles after that phase 0.
+
+The alignment point is 4 cycles after the start of the lock window (see
+`Lock`_). When a lane arrived at the window's first offset, as it does with
+any skew of 4 or less among the lanes, and that lane presents word 8 of
+crossing n at the input ports in cycle E, then ``A_n = E + 4`` and the output
+starts in cycle ``E + 76``.
 
 Link ingest
 -----------
@@ -241,19 +247,22 @@ Lock
 
 After reset and after a resync, no lane is aligned and the block is unlocked.
 The aligner waits until the bank clear is done and until no processed crossing
-is left in the datapath, then looks for a BC0 event. A BC0 header is a word
+is left in the datapath (79 cycles after the last processed phase 0), then
+looks for a BC0 event. A BC0 header is a word
 with valid high, marker 0xBC and BC0 set, on an unmasked lane. The first BC0
 header opens a collection of nine cycles (the cycle of that header and the
 eight after it), and every unmasked lane's BC0 headers in it are recorded by
 arrival offset 0 to 8. The 5-cycle window of offsets ``[w, w+4]`` (w = 0..4)
-holding the most lanes is chosen, the lowest w on a tie.
+holding the most lanes is chosen, the lowest w on a tie. A lane that sends
+more than one BC0 header in the collection counts with its first one.
 
 The event locks the block when every unmasked lane is inside the chosen
 window, or when ``LINK_CTRL.FORCE_LOCK`` is pending. Otherwise the event is
 discarded and the aligner waits for the next BC0 event, so a lane that trains
 late cannot be shut out by a lane that came up first. Software locks with dead
 lanes by masking them or by setting ``FORCE_LOCK``. ``FORCE_LOCK`` stays
-pending until it has been used by one event and reads 1 meanwhile.
+pending until it has been used by one event, also across a resync, and reads
+1 meanwhile.
 
 At lock, the read point of the BC0 crossing is ``R = first header cycle + w +
 4``, and each lane of the window is aligned at tap ``R - (its header cycle)``,
@@ -264,22 +273,27 @@ operation is cut short. The first crossing processed after lock is the one
 with BCN 2 (``FIRST_BCN``), and every crossing after it is processed and
 output. Crossings 0 and 1 of the lock orbit produce no output frame.
 
-``ORBIT_LEN`` must be at least 16.
+``ORBIT_LEN`` must be at least 16. Lowering it below the current BCN wraps
+the BCN at the next crossing.
 
 Relock and loss of alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While locked, at every crossing with BCN 0, a lane (aligned or not) whose BC0
 header arrives in cycles ``R-4`` to ``R`` of that crossing's read point R
-takes tap ``R - (arrival cycle)`` from that crossing on. A BC0 header outside
-that range, or on a crossing whose BCN is not 0, changes no tap. This is how a
+takes tap ``R - (arrival cycle)`` from that crossing on. An aligned lane
+whose current tap holds a BC0 header keeps it. Otherwise, with several
+headers in the range, the one that arrived last (the smallest tap) is taken,
+because a payload word can look like a header. A BC0 header outside that
+range, on a crossing whose BCN is not 0, or on a masked lane changes no tap. This is how a
 lane relocks and how a lane that slipped within the deskew range follows.
 
 Frame checks
 ~~~~~~~~~~~~
 
-Each crossing, every aligned lane's nine words at the alignment point are
-checked. The frame is bad for that crossing if any of these holds:
+Every processed crossing, every aligned lane's nine words at the alignment
+point are checked. Crossings 0 and 1 of the lock orbit are not processed and
+not checked. The frame is bad for that crossing if any of these holds:
 
 .. list-table::
    :header-rows: 1
@@ -307,14 +321,17 @@ A lane is bad for a crossing if it is masked (``LANE_MASK``), unaligned, or
 its frame is bad. A bad lane contributes towers with zero ET and zero flags,
 its bit is set in the crossing's lane-bad map, and its towers are marked
 masked. Masked lanes are still checked and keep their alignment, so unmasking
-takes effect at the next crossing.
+takes effect at the next crossing. ``LANE_MASK`` is sampled once per crossing,
+in the phase 8 before its phase 0, so a write that completes within a few
+cycles of that phase 8 can apply to either crossing.
 
 Resync
 ~~~~~~
 
 Writing ``LINK_CTRL.RESYNC`` unaligns every lane, stops the BCN and orbit
-counters and unlocks the block. Crossings already in the datapath finish and
-are output. A pending commit or rollback fails with result RESYNC. The
+counters and unlocks the block. Crossings whose phase 0 came at or before the
+resync finish and are output, and no later crossing is. The BCN and ORBIT
+registers keep the values of the last processed crossing. A pending commit or rollback fails with result RESYNC. The
 aligner then locks again as after reset.
 
 Calibration
@@ -427,7 +444,7 @@ Each vector goes through the same fixed-point vectoring CORDIC:
 
 .. code-block:: text
 
-   x0 = X >>> 10 ; y0 = Y >>> 10                 (units of 1/16 ET LSB)
+   x0 = X >>> 6 ; y0 = Y >>> 6                   (units of 1/256 ET LSB)
    if x0 == 0 and y0 == 0: magnitude = 0, phi bin = 0, stop
    if x0 < 0: x, y, z = -x0, -y0, 18432  else: x, y, z = x0, y0, 0
    for i in 0..15:
@@ -435,14 +452,16 @@ Each vector goes through the same fixed-point vectoring CORDIC:
        else:      x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
    z = z mod 36864                               (into 0..36863)
    phi bin   = z >> 8                            (0..143, 2.5 degrees each)
-   magnitude = min((x * 39797 + 2^19) >> 20, 2^20 - 1)
+   magnitude = min((x * 39797 + 2^23) >> 24, 2^20 - 1)
 
 The angle unit is 1/36864 of a turn (256 per bin) and
 ``A[i] = round(36864 * atan(2^-i) / (2*pi))``, which is 4608, 2720, 1437, 730,
 366, 183, 92, 46, 23, 11, 6, 3, 1, 1, 0, 0. The two updates in one iteration
 use the x and y from before the iteration. ET, HT, MET and MHT are 20-bit
-fields. The magnitude is within 1% or 2 LSB of the exact vector length and
-the bin within one bin of the exact angle.
+fields. The magnitude is within 1% or 2 LSB of the exact vector length, and
+for vectors of at least 1 ET the bin is within one bin of the exact angle.
+A shorter vector is below the resolution of the sums and its angle has no
+meaning.
 
 Sorting
 -------
@@ -540,7 +559,8 @@ JET row r holds core eta ``e = r / 8`` and codes ``8*(r%8)`` to
 ``8*(r%8)+7``. It lives in position ``r / (CORE*4)`` at SRAM row
 ``r % (CORE*4)``, so the low and high eta halves of the core sit in separate
 SRAMs. Entry k (code ``8*(r%8)+k``) uses data bits ``[27k+26:27k]``: gain
-[10:0], offset [20:11], [26:21] reserved. Bits [221:216] are reserved.
+[10:0], offset [20:11], [26:21] reserved. Bits [221:216] are reserved. Reserved bits are stored,
+read back and covered by the checksum like any other data bit.
 
 Codeword
 ~~~~~~~~
@@ -600,6 +620,29 @@ any write after the correcting read was issued. Dropped corrections are found
 again by a later read. With continuous APB reads of a bank in use, every row
 of both banks of a position is scrubbed at least once every
 ``4 * 2 * rows`` crossings (rows = 8 for CAL, ``CORE*4`` for JET).
+
+Shadow-side access
+~~~~~~~~~~~~~~~~~~
+
+APB table transfers, row and bank clears and the checksum walk use phases 0
+to 7 of the shadow bank through one maintenance decoder shared by all
+positions. The rules below were settled with the protocol model (see
+``doc/protocol_model.rst``).
+
+- Whether a bank is in use is checked in the cycle an access is issued, not
+  when the APB transfer started. A read that finds its bank active or
+  draining after a swap is served in phase 8 instead.
+- A pending write-back is discarded when its SRAM receives any other write
+  (read-modify-write, row or bank clear) first. Together with the rule for
+  corrections still in the decoder, any write to an SRAM drops every
+  correction read from that SRAM before the write.
+- Corrections found by the maintenance decoder are not queued for write-back.
+- The walk holds the table request port until it has read every row, so a
+  table transfer that arrives during a walk waits for it. A new commit starts
+  its walk from the first row.
+- The scrubber always has a row to read, so a write-back takes at most every
+  other phase 8. An APB read of a bank in use is served by the fourth phase 8
+  after it is issued at the latest.
 
 Registers
 ---------
@@ -670,12 +713,13 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - BCN
      - RO
      - 0
-     - [11:0] BCN of the crossing now in calibration
+     - [11:0] BCN of the processed crossing now in calibration (0 before the
+       first lock)
    * - 0x034
      - ORBIT
      - RO
      - 0
-     - [23:0] orbit of the crossing now in calibration
+     - [23:0] orbit of the processed crossing now in calibration
    * - 0x040
      - CFG_CTRL
      - W1
@@ -837,8 +881,10 @@ A C header with these offsets and fields is in ``sw/dct_regs.h``.
 APB behaviour
 -------------
 
-One transfer is handled at a time. Register reads and writes complete in the
-first access cycle (``pready`` high with ``penable``) unless listed below.
+One transfer is handled at a time. Register reads and writes take one wait
+state: ``pready`` is high in the second access cycle, unless listed below.
+Every response comes from a register, so ``prdata`` and ``pslverr`` are only
+valid while ``pready`` is high.
 
 .. list-table:: Wait states
    :header-rows: 1
@@ -846,7 +892,8 @@ first access cycle (``pready`` high with ``penable``) unless listed below.
    * - Transfer
      - ``pready`` low until
    * - any transfer
-     - the post-reset bank clear is done (about 70 cycles after reset ends)
+     - the post-reset bank clear is done (``CORE*4`` cycles after reset ends,
+       64 at CORE 16)
    * - table read of a bank not in use
      - the row was read and decoded in a free phase 0 to 7 slot
    * - table read of a bank in use
@@ -876,11 +923,14 @@ first access cycle (``pready`` high with ``penable``) unless listed below.
    * - ORBIT_LEN
      - value below 16
    * - PHI_OFFSET
-     - value 80 or more
+     - written value (after the byte strobes) of 80 or more
+   * - any register or table word
+     - ``paddr[1:0]`` not zero
    * - COMMIT_CRC, COMMIT_ORBIT
      - a commit is pending
    * - CFG_CTRL
-     - more than one bit set; COMMIT while a commit or rollback is pending or
+     - more than one of bits [2:0] set (higher bits are ignored); COMMIT while
+       a commit or rollback is pending or
        while unlocked; CANCEL with nothing pending; ROLLBACK when no swap has
        happened since reset, the shadow is dirty, a commit or rollback is
        pending, or the block is unlocked
@@ -926,11 +976,12 @@ first, exactly as APB reads return them.
 An armed commit swaps the banks at phase 0 of the crossing with BCN 0 and
 orbit T. That crossing and every later one are tagged with the new bank. The
 decision point is the phase 8 just before that phase 0. A scrub read of the
-shadow bank issued in an earlier phase 8 that finds an uncorrectable row fails
-the commit with UE. A row found uncorrectable by a read issued in the decision
+shadow bank issued in an earlier phase 8, or an APB read of the shadow bank
+that completes before the swap, that finds an uncorrectable row fails the
+commit with UE. A row found uncorrectable by a read issued in the decision
 phase 8 or later belongs to the new active bank and is masked and flagged
-like any other. CANCEL fails a pending commit with CANCELLED, and a resync
-with RESYNC. A failed commit unlocks the shadow and leaves the banks as they
+like any other. CANCEL fails a pending commit or rollback with CANCELLED, and a
+resync with RESYNC. A failed commit unlocks the shadow and leaves the banks as they
 were.
 
 After a swap the new active bank counts as configured, DIRTY is cleared, RESULT

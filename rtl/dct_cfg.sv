@@ -510,6 +510,12 @@ module dct_cfg
     end
   end
 
+  // An APB read that found an uncorrectable row in the shadow
+  logic shadow_read_ue;
+
+  assign shadow_read_ue = req_q.valid && !req_from_walk_q && mem_cfg_rsp.done &&
+      mem_cfg_rsp.error && (req_q.op == TBL_OP_READ) && (req_q.bank != active_bank);
+
   // A shadow write, row clear or bank clear that went through
   assign shadow_written = req_q.valid && !req_from_walk_q && mem_cfg_rsp.done &&
       !mem_cfg_rsp.error && (req_q.op != TBL_OP_READ);
@@ -532,6 +538,7 @@ module dct_cfg
       .mem_cfg_walk(mem_cfg_walk),
       .mem_cfg_scrub_ue(mem_cfg_scrub_ue),
       .mem_cfg_scrub_ue_bank(mem_cfg_scrub_ue_bank),
+      .apb_swap_shadow_read_ue(shadow_read_ue),
       .swap_all_active_bank(active_bank),
       .swap_cal_bank(cfg_cal_bank),
       .swap_out_configured(configured),

@@ -31,6 +31,7 @@ module dct_cfg_swap
     input dct_walk_rsp_t mem_cfg_walk,
     input logic mem_cfg_scrub_ue,
     input logic mem_cfg_scrub_ue_bank,
+    input logic apb_swap_shadow_read_ue,
 
     // State
     output logic swap_all_active_bank,
@@ -102,7 +103,8 @@ module dct_cfg_swap
   assign swap_cal_bank = flip ? shadow_bank : active_bank_q;
 
   // Reasons to give up
-  assign shadow_ue = mem_cfg_scrub_ue && (mem_cfg_scrub_ue_bank == shadow_bank);
+  assign shadow_ue = (mem_cfg_scrub_ue && (mem_cfg_scrub_ue_bank == shadow_bank)) ||
+      apb_swap_shadow_read_ue;
   assign commit_abort = (commit_state_q != COMMIT_IDLE) && !commit_flip &&
       (!lnk_cfg_locked || apb_swap_cancel || shadow_ue);
   assign rollback_abort = rollback_pending_q && !rollback_flip &&
