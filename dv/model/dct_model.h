@@ -1,0 +1,315 @@
+// Transaction-level reference model of dct_top
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+namespace dct {
+
+constexpr int kMaxLanes = 36;
+constexpr int kFrameWords = 9;
+constexpr int kRowBits = 256;
+constexpr int kRowDataBits = 222;
+
+// 256-bit SRAM row or 222-bit data row, bit i sits in word i / 64
+using Row = std::array<uint64_t, 4>;
+
+struct LaneInputs {
+  uint64_t valid = 0;  // bit l is lane_valid[l]
+  std::array<uint64_t, kMaxLanes> data{};
+};
+
+struct ApbResult {
+  bool slverr = false;
+  uint32_t rdata = 0;
+  uint32_t rdata_mask = 0xFFFFFFFFu;  // prdata bits the design must match
+  bool slverr_known = true;
+  bool matches(bool seen_slverr, uint32_t seen_rdata) const {
+    if (slverr_known && seen_slverr != slverr) return false;
+    return ((seen_rdata ^ rdata) & rdata_mask) == 0;
+  }
+};
+
+struct FrameWords {
+  std::array<uint64_t, kFrameWords> lane0{};
+  std::array<uint64_t, kFrameWords> lane1{};
+  bool operator==(const FrameWords& other) const {
+    return lane0 == other.lane0 && lane1 == other.lane1;
+  }
+};
+
+// One expected output frame. Any of the options may be seen. More than one
+// option exists only where the specification leaves an outcome to timing that
+// the model cannot see (an upset landing while the crossing is in flight, or a
+// commit whose fate depends on when the scrubber reaches a row).
+struct ExpectedFrame {
+  uint64_t cycle = 0;  // cycle of word 0 on both output lanes
+  uint32_t bcn = 0;
+  uint32_t orbit = 0;
+  std::vector<FrameWords> options;
+  bool matches(const FrameWords& seen) const;
+};
+
+// SRAM numbers of the test access table
+constexpr int kSramCalA = 0;
+constexpr int kSramCalB = 32;
+constexpr int kSramJetA = 64;
+constexpr int kSramJetB = 96;
+constexpr int kSramDepth = 64;
+
+struct Params {
+  uint32_t epoch = 0x00;
+  uint32_t eg_seed_thr = 4;
+  uint32_t eg_he_ratio = 0x10;
+  uint32_t eg_iso_ratio = 0x20;
+  uint32_t jet_seed_thr = 8;
+  uint32_t pu_factor = 0x60;
+  uint32_t sum_tower_thr = 1;
+  uint32_t ht_thr = 16;
+  uint32_t phi_offset = 0;
+  uint32_t word(int index) const;
+  void set_word(int index, uint32_t value);
+};
+
+// Algorithm results of one crossing, before framing
+struct Tower {
+  uint32_t ecal = 0, hcal = 0, total = 0, flags = 0;
+  bool masked = false;
+};
+
+struct EgCandidate {
+  bool valid = false;
+  uint32_t et = 0, eta = 0, phi = 0;
+  bool iso = false, fg = false;
+};
+
+struct Jet {
+  bool valid = false;
+  uint32_t et = 0, eta = 0, phi = 0;
+};
+
+struct Sums {
+  uint32_t et = 0, ht = 0, met = 0, met_phi = 0, mht = 0, mht_phi = 0;
+};
+
+struct CordicResult {
+  uint32_t magnitude = 0;
+  uint32_t bin = 0;
+};
+
+// Inputs of one crossing as seen after the frame checks
+struct Crossing {
+  uint64_t index = 0;   // crossing number since lock, the BC0 crossing is 0
+  uint64_t a_cycle = 0;  // cycle of word 8 at the alignment point
+  uint32_t bcn = 0;
+  uint32_t orbit = 0;
+  uint64_t lane_bad = 0;
+  std::vector<uint32_t> raw;  // GRID*GRID raw towers, index phi*GRID + eta
+};
+
+class DctModel {
+ public:
+  DctModel(int core = 16, bool egm_en = true);
+
+  // Harness calls, in this order within one clock edge: cycle(), then any
+  // APB completion of that edge, then flip() and repair().
+  void reset();
+  void cycle(const LaneInputs& inputs);
+  // seen_slverr (0 or 1) settles the few writes whose outcome the model marks
+  // open (slverr_known false), so the model follows the design's choice.
+  ApbResult apb_write(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr = -1);
+  ApbResult apb_read(uint16_t addr);
+
+  // Events the harness observes and the model cannot time
+  void clear_done();
+  void walk_done();
+  // Take a walk as done at the first phase 0 with the shadow free (default off)
+  void set_auto_walk(bool enable) { auto_walk_ = enable; }
+  void resolve_commit(bool swapped);
+
+  // Upsets on the model's copy of the physical rows
+  void flip(int sram, int row, int bit);
+  bool row_is_clean(int sram, int row) const;
+  Row clean_codeword(int sram, int row) const;
+  Row physical_row(int sram, int row) const;
+  void repair(int sram, int row);
+
+  // Expected output
+  std::deque<ExpectedFrame>& frames() { return frames_; }
+  bool pop_frame(ExpectedFrame& frame);
+  static std::string describe_diff(const ExpectedFrame& expected, const FrameWords& seen);
+
+  // Tuning of timing the specification leaves open
+  void set_phase0_offset(int cycles) { phase0_offset_ = cycles; }
+  void set_clear_cycles(int cycles) { clear_cycles_ = cycles; }
+  void set_status_slack(int cycles) { status_slack_ = cycles; }
+  void set_phase_slack(int cycles) { phase_slack_ = cycles; }
+
+  // Observation
+  uint64_t now() const { return now_; }
+  bool locked() const { return locked_; }
+  bool commit_uncertain() const { return commit_uncertain_; }
+  int active_bank() const { return bank_.active; }
+  uint64_t lane_aligned() const;
+  int lane_tap(int lane) const { return lanes_[lane].tap; }
+  int core() const { return core_; }
+  int grid() const { return grid_; }
+  int lanes() const { return lanes_count_; }
+  int cal_positions() const { return positions_; }
+
+  // Algorithms, public for unit checks and the self-test
+  static uint32_t calibrate_layer(uint32_t raw, uint32_t ped, uint32_t gain, uint32_t thr);
+  static CordicResult cordic(int64_t x, int64_t y);
+  static int16_t ring_cos(int row);
+  static int16_t ring_sin(int row);
+  std::vector<Tower> calibrate(const Crossing& crossing, int bank, bool& mem_ue) const;
+  std::vector<EgCandidate> find_egamma(const std::vector<Tower>& towers, const Params& params) const;
+  std::vector<Jet> find_jets(const std::vector<Tower>& towers, const Params& params, int bank,
+                             bool& mem_ue) const;
+  Sums sum_energy(const std::vector<Tower>& towers, const std::vector<Jet>& jets,
+                  const Params& params) const;
+  FrameWords build_frame(const Crossing& crossing, int bank) const;
+
+  // Table rows as the APB and the datapath see them
+  bool table_row_data(int table, int bank, int row, Row& data, bool& corrected) const;
+  void table_row_write(int table, int bank, int row, const Row& data);
+  int table_rows(int table) const { return table == 0 ? cal_rows_ : jet_rows_; }
+  void table_location(int table, int bank, int row, int& sram, int& sram_row) const;
+  uint32_t walk_crc(int bank, bool& ue) const;
+  const Params& params(int bank) const { return params_[bank]; }
+
+ private:
+  struct Lane {
+    bool aligned = false;
+    int tap = 0;
+    int bad_run = 0;
+  };
+
+  struct Pending {
+    Crossing crossing;
+    uint64_t phase0 = 0;
+    bool tagged = false;
+    std::vector<int> banks;  // first is the model's choice, a second one is open
+  };
+
+  struct BankState {
+    int active = 0;
+    std::array<bool, 2> configured{};
+    bool dirty = false;
+    bool swapped_since_reset = false;
+    bool rollback_pending = false;
+    int drain_count = 0;
+    uint32_t result = 0;
+  };
+
+  enum class CommitState { kIdle, kWalking, kArmed };
+
+  // link
+  void seek_lock();
+  void decide_lock();
+  void crossing_start(uint64_t index);
+  void crossing_check(Crossing crossing);
+  void relock_lanes(uint64_t r_cycle);
+  uint64_t lane_word(int lane, uint64_t cycle, bool& valid) const;
+  uint64_t unmasked_lanes() const;
+  uint64_t all_lanes() const;
+  void do_resync();
+  void mark_status_change() { status_changed_ = now_; }
+
+  // configuration
+  void phase0_tick();
+  void refresh_frame(Pending& pending, bool keep_options);
+  void commit_evaluate();
+  void commit_finish(uint32_t result);
+  void swap_banks(bool by_commit);
+  bool bank_in_use(int bank) const;
+  bool shadow_locked() const;
+  bool near_phase0() const;
+  bool recent(uint64_t cycle, int slack) const;
+  uint32_t cfg_status(uint32_t& mask) const;
+  ApbResult shadow_write_check(int bank, int seen_slverr) const;
+  ApbResult table_access(uint16_t addr, bool write, uint32_t data, uint8_t strb, int seen_slverr);
+  ApbResult table_clear(uint32_t value, int seen_slverr);
+
+  // storage
+  Row& sram_row(int sram, int row);
+  const Row& sram_row(int sram, int row) const;
+  bool sram_valid(int sram) const;
+
+  // geometry
+  int core_;
+  int grid_ = 0;
+  int lanes_count_ = 0;
+  int positions_ = 0;
+  int cal_rows_ = 0;
+  int jet_rows_ = 0;
+  int jet_rows_per_position_ = 0;
+  bool egm_en_;
+
+  // time and timing knobs
+  uint64_t now_ = 0;
+  int phase0_offset_ = 2;
+  int clear_cycles_ = -1;
+  int status_slack_ = 16;
+  int phase_slack_ = 1;
+  bool clear_done_ = false;
+  uint64_t clear_done_cycle_ = 0;
+
+  // lane inputs, newest first
+  std::deque<LaneInputs> history_;
+
+  // link state
+  std::array<Lane, kMaxLanes> lanes_{};
+  bool locked_ = false;
+  bool collecting_ = false;
+  uint64_t collect_start_ = 0;
+  std::array<std::vector<int>, kMaxLanes> collect_offsets_{};
+  bool force_lock_ = false;
+  uint64_t lock_r_ = 0;         // read point of the lock crossing
+  uint64_t next_crossing_ = 0;  // next crossing whose word 0 reaches the read point
+  uint64_t drain_until_ = 0;    // first cycle after the last output word
+  uint32_t bcn_ = 0;
+  uint32_t orbit_ = 0;
+  std::deque<Crossing> arriving_;
+  uint64_t status_changed_ = 0;
+
+  // phase counter
+  int phase_ = 8;
+  uint64_t hold_target_ = 0;
+  uint64_t last_phase0_ = 0;
+  uint32_t cal_bcn_ = 0;
+  uint32_t cal_orbit_ = 0;
+
+  // registers
+  uint64_t lane_mask_ = 0;
+  uint32_t orbit_len_ = 3564;
+  uint32_t orbit_preset_ = 0;
+  uint32_t commit_crc_ = 0;
+  uint32_t commit_orbit_ = 0;
+  uint32_t walk_crc_ = 0;
+  bool walk_crc_known_ = true;
+
+  // banks and commit
+  BankState bank_{};
+  BankState pre_swap_{};
+  std::array<Params, 2> params_{};
+  CommitState commit_ = CommitState::kIdle;
+  bool walk_reported_ = false;
+  bool auto_walk_ = false;
+  uint32_t commit_accept_orbit_ = 0;
+  bool commit_uncertain_ = false;
+  bool commit_doomed_ = false;
+  uint64_t config_changed_ = 0;
+
+  // physical rows of every SRAM, and rows waiting for repair
+  std::vector<std::array<Row, kSramDepth>> srams_;
+  std::vector<std::array<bool, kSramDepth>> upset_;
+
+  std::deque<Pending> in_flight_;
+  std::deque<ExpectedFrame> frames_;
+};
+
+}  // namespace dct

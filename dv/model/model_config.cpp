@@ -1,0 +1,625 @@
+// Registers, banks, commit, rollback, tables and upsets
+
+#include <algorithm>
+
+#include "../../sw/dct_regs.h"
+#include "dct_model.h"
+#include "model_codec.h"
+
+namespace dct {
+
+namespace {
+
+constexpr uint32_t kResultOk = DCT_RESULT_OK;
+constexpr uint32_t kResultMismatch = DCT_RESULT_MISMATCH;
+constexpr uint32_t kResultUe = DCT_RESULT_UE;
+constexpr uint32_t kResultPast = DCT_RESULT_PAST;
+constexpr uint32_t kResultCancelled = DCT_RESULT_CANCELLED;
+constexpr uint32_t kResultRollback = DCT_RESULT_ROLLBACK;
+constexpr int kDrainCrossings = 9;
+
+const uint32_t kParamWidth[9] = {8, 10, 8, 8, 11, 8, 11, 16, 7};
+
+uint32_t strobe_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; ++b) {
+    if ((strb >> b) & 1u) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+uint32_t merge(uint32_t old_value, uint32_t data, uint8_t strb) {
+  uint32_t mask = strobe_mask(strb);
+  return (old_value & ~mask) | (data & mask);
+}
+
+bool in_future(uint32_t target, uint32_t orbit) {
+  uint32_t distance = (target - orbit) & 0xFFFFFF;
+  return distance >= 1 && distance <= 0x7FFFFF;
+}
+
+ApbResult error_response() {
+  ApbResult result;
+  result.slverr = true;
+  result.rdata_mask = 0;
+  return result;
+}
+
+ApbResult read_response(uint32_t value, uint32_t mask = 0xFFFFFFFFu) {
+  ApbResult result;
+  result.rdata = value;
+  result.rdata_mask = mask;
+  return result;
+}
+
+}  // namespace
+
+uint32_t Params::word(int index) const {
+  const uint32_t* fields[9] = {&epoch, &eg_seed_thr, &eg_he_ratio, &eg_iso_ratio, &jet_seed_thr,
+                               &pu_factor, &sum_tower_thr, &ht_thr, &phi_offset};
+  return *fields[index];
+}
+
+void Params::set_word(int index, uint32_t value) {
+  uint32_t* fields[9] = {&epoch, &eg_seed_thr, &eg_he_ratio, &eg_iso_ratio, &jet_seed_thr,
+                         &pu_factor, &sum_tower_thr, &ht_thr, &phi_offset};
+  *fields[index] = value & ((1u << kParamWidth[index]) - 1);
+}
+
+// Storage
+
+bool DctModel::sram_valid(int sram) const {
+  if (sram < 0 || sram >= 128) return false;
+  int position = sram % 32;
+  if (sram < kSramJetA) return position < positions_;
+  return position < 2;
+}
+
+Row& DctModel::sram_row(int sram, int row) { return srams_[sram][row]; }
+const Row& DctModel::sram_row(int sram, int row) const { return srams_[sram][row]; }
+
+void DctModel::table_location(int table, int bank, int row, int& sram, int& sram_row_index) const {
+  if (table == 0) {
+    sram = (bank ? kSramCalB : kSramCalA) + row % positions_;
+    sram_row_index = row / positions_;
+  } else {
+    sram = (bank ? kSramJetB : kSramJetA) + row / jet_rows_per_position_;
+    sram_row_index = row % jet_rows_per_position_;
+  }
+}
+
+bool DctModel::table_row_data(int table, int bank, int row, Row& data, bool& corrected) const {
+  int sram, index;
+  table_location(table, bank, row, sram, index);
+  Row fixed;
+  codec::Status status = codec::decode(sram_row(sram, index), data, fixed);
+  corrected = status == codec::Status::kCorrected;
+  return status != codec::Status::kUncorrectable;
+}
+
+void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
+  int sram, index;
+  table_location(table, bank, row, sram, index);
+  sram_row(sram, index) = codec::encode(data);
+}
+
+uint32_t DctModel::walk_crc(int bank, bool& ue) const {
+  ue = false;
+  uint32_t crc = 0;
+  auto feed = [&](uint32_t word) {
+    uint8_t bytes[4] = {static_cast<uint8_t>(word), static_cast<uint8_t>(word >> 8),
+                        static_cast<uint8_t>(word >> 16), static_cast<uint8_t>(word >> 24)};
+    crc = codec::crc32(bytes, 4, crc);
+  };
+  for (int table = 0; table < 2; ++table) {
+    for (int row = 0; row < table_rows(table); ++row) {
+      Row data;
+      bool corrected = false;
+      if (!table_row_data(table, bank, row, data, corrected)) ue = true;
+      for (int w = 0; w < 7; ++w) feed(codec::get_field(data, 32 * w, w == 6 ? 30 : 32));
+    }
+  }
+  for (int w = 0; w < 9; ++w) feed(params_[bank].word(w));
+  return crc;
+}
+
+// Upsets
+
+void DctModel::flip(int sram, int row, int bit) {
+  if (!sram_valid(sram) || row < 0 || row >= kSramDepth || bit < 0 || bit >= kRowBits) return;
+  codec::flip_bit(sram_row(sram, row), bit);
+  upset_[sram][row] = true;
+  int bank = (sram % 64) >= 32 ? 1 : 0;
+  uint64_t edge = now_ ? now_ - 1 : 0;
+
+  // crossings in flight may or may not see the upset
+  for (Pending& pending : in_flight_) {
+    if (!pending.tagged || pending.crossing.a_cycle + 72 + kFrameWords <= edge) continue;
+    if (std::find(pending.banks.begin(), pending.banks.end(), bank) == pending.banks.end()) continue;
+    refresh_frame(pending, true);
+  }
+
+  // an armed commit meets an uncorrectable shadow row
+  bool used = sram < kSramJetA ? row < 8 : row < jet_rows_per_position_;
+  if (commit_ == CommitState::kArmed && bank != bank_.active && used) {
+    Row data, fixed;
+    if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
+      uint64_t rows = sram < kSramJetA ? 8 : jet_rows_per_position_;
+      uint64_t bound = 4 * 2 * rows + 2;
+      uint64_t orbits = (commit_orbit_ - cal_orbit_) & 0xFFFFFF;
+      uint64_t left = orbits * orbit_len_ > cal_bcn_ ? orbits * orbit_len_ - cal_bcn_ : 0;
+      if (left > bound) {
+        commit_finish(kResultUe);
+        commit_doomed_ = true;
+      } else {
+        commit_uncertain_ = true;
+      }
+    }
+  }
+}
+
+bool DctModel::row_is_clean(int sram, int row) const {
+  if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return false;
+  return !upset_[sram][row];
+}
+
+Row DctModel::clean_codeword(int sram, int row) const {
+  if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return Row{};
+  Row data, fixed;
+  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable)
+    return sram_row(sram, row);
+  return codec::encode(data);
+}
+
+Row DctModel::physical_row(int sram, int row) const {
+  if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return Row{};
+  return sram_row(sram, row);
+}
+
+void DctModel::repair(int sram, int row) {
+  if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return;
+  Row data, fixed;
+  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) return;
+  sram_row(sram, row) = codec::encode(data);
+  upset_[sram][row] = false;
+}
+
+// Crossing tags and bank swaps
+
+void DctModel::refresh_frame(Pending& pending, bool keep_options) {
+  ExpectedFrame* frame = nullptr;
+  for (ExpectedFrame& candidate : frames_) {
+    if (candidate.cycle == pending.crossing.a_cycle + 72) frame = &candidate;
+  }
+  if (!frame) return;
+  if (!keep_options) frame->options.clear();
+  for (int bank : pending.banks) {
+    FrameWords words = build_frame(pending.crossing, bank);
+    if (!frame->matches(words)) frame->options.push_back(words);
+  }
+}
+
+void DctModel::phase0_tick() {
+  last_phase0_ = now_;
+  if (bank_.drain_count > 0 && --bank_.drain_count == 0) config_changed_ = now_;
+
+  Pending* pending = nullptr;
+  for (Pending& candidate : in_flight_) {
+    if (!candidate.tagged && candidate.phase0 == now_) {
+      pending = &candidate;
+      break;
+    }
+  }
+
+  // the walk has no specified length, so by default it ends only when the harness reports it
+  if (auto_walk_ && commit_ == CommitState::kWalking && !walk_reported_ &&
+      !bank_in_use(1 - bank_.active)) {
+    commit_evaluate();
+  }
+
+  if (pending) {
+    const Crossing& crossing = pending->crossing;
+    bool bc0 = crossing.bcn == 0;
+    if (commit_doomed_ && bc0 && crossing.orbit == commit_orbit_) commit_doomed_ = false;
+    if (commit_ == CommitState::kArmed && bc0 && crossing.orbit == commit_orbit_) {
+      pre_swap_ = bank_;
+      bool uncertain = commit_uncertain_;
+      swap_banks(true);
+      commit_uncertain_ = uncertain;
+    } else if (bank_.rollback_pending && bc0) {
+      swap_banks(false);
+    }
+
+    pending->tagged = true;
+    pending->banks = {bank_.active};
+    if (commit_uncertain_) pending->banks.push_back(pre_swap_.active);
+    cal_bcn_ = crossing.bcn;
+    cal_orbit_ = crossing.orbit;
+
+    ExpectedFrame frame;
+    frame.cycle = crossing.a_cycle + 72;
+    frame.bcn = crossing.bcn;
+    frame.orbit = crossing.orbit;
+    frames_.push_back(frame);
+    refresh_frame(*pending, false);
+  }
+}
+
+void DctModel::swap_banks(bool by_commit) {
+  bank_.active ^= 1;
+  bank_.drain_count = kDrainCrossings;
+  bank_.swapped_since_reset = true;
+  bank_.dirty = false;
+  if (by_commit) {
+    bank_.configured[bank_.active] = true;
+    bank_.result = kResultOk;
+    commit_ = CommitState::kIdle;
+  } else {
+    bank_.result = kResultRollback;
+    bank_.rollback_pending = false;
+  }
+  walk_reported_ = true;
+  config_changed_ = now_;
+}
+
+void DctModel::commit_evaluate() {
+  walk_reported_ = true;
+  bool ue = false;
+  uint32_t crc = walk_crc(1 - bank_.active, ue);
+  walk_crc_ = crc;
+  walk_crc_known_ = !ue;
+  if (ue) {
+    commit_finish(kResultUe);
+  } else if (crc != commit_crc_) {
+    commit_finish(kResultMismatch);
+  } else if (!in_future(commit_orbit_, cal_orbit_)) {
+    commit_finish(kResultPast);
+  } else {
+    commit_ = CommitState::kArmed;
+  }
+}
+
+void DctModel::commit_finish(uint32_t result) {
+  commit_ = CommitState::kIdle;
+  bank_.rollback_pending = false;
+  bank_.result = result;
+  commit_uncertain_ = false;
+  config_changed_ = now_;
+}
+
+void DctModel::walk_done() {
+  if (commit_ == CommitState::kWalking) commit_evaluate();
+}
+
+void DctModel::resolve_commit(bool swapped) {
+  if (!commit_uncertain_) return;
+  commit_uncertain_ = false;
+  bool after_swap = bank_.result == kResultOk && commit_ == CommitState::kIdle;
+  if (!after_swap) {
+    // still armed, the target has not come yet
+    if (!swapped) commit_finish(kResultUe);
+    return;
+  }
+  if (!swapped) {
+    bank_ = pre_swap_;
+    commit_finish(kResultUe);
+  }
+  for (Pending& pending : in_flight_) {
+    if (!pending.tagged || pending.banks.size() < 2) continue;
+    pending.banks = {swapped ? pending.banks[0] : pending.banks[1]};
+    refresh_frame(pending, false);
+  }
+}
+
+bool DctModel::bank_in_use(int bank) const { return bank == bank_.active || bank_.drain_count > 0; }
+
+bool DctModel::shadow_locked() const { return commit_ != CommitState::kIdle || bank_.rollback_pending; }
+
+bool DctModel::near_phase0() const {
+  uint64_t edge = now_ ? now_ - 1 : 0;
+  uint64_t next = hold_target_ ? hold_target_ : edge + (phase_ == 0 ? 0 : 9 - phase_);
+  return edge - last_phase0_ <= static_cast<uint64_t>(phase_slack_) ||
+         next - edge <= static_cast<uint64_t>(phase_slack_);
+}
+
+bool DctModel::recent(uint64_t cycle, int slack) const {
+  uint64_t edge = now_ ? now_ - 1 : 0;
+  uint64_t distance = edge > cycle ? edge - cycle : cycle - edge;
+  return distance <= static_cast<uint64_t>(slack);
+}
+
+uint32_t DctModel::cfg_status(uint32_t& mask) const {
+  uint32_t value = 0;
+  value |= static_cast<uint32_t>(bank_.active);
+  value |= static_cast<uint32_t>(commit_ != CommitState::kIdle) << 1;
+  value |= static_cast<uint32_t>(commit_ == CommitState::kArmed) << 2;
+  value |= static_cast<uint32_t>(bank_.rollback_pending) << 3;
+  value |= static_cast<uint32_t>(bank_.drain_count > 0) << 4;
+  value |= static_cast<uint32_t>(bank_.configured[bank_.active]) << 5;
+  value |= static_cast<uint32_t>(bank_.dirty) << 6;
+  value |= (bank_.result & 0xFu) << 8;
+  value |= (params_[bank_.active].epoch & 0xFFu) << 16;
+
+  // Around a phase 0 the design may be on either side of a swap or a drain end
+  mask = 0x00FF0FFFu;
+  bool bc0_near = cal_bcn_ == 0 || cal_bcn_ + 1 >= orbit_len_;
+  bool swap_near = commit_ == CommitState::kArmed || bank_.rollback_pending || recent(config_changed_, phase_slack_ + 1);
+  if (near_phase0() && bc0_near && swap_near) mask &= ~0x00FF0F7Fu;
+  if (near_phase0() && (bank_.drain_count == 1 || recent(config_changed_, phase_slack_ + 1))) mask &= ~0x10u;
+  if (commit_ == CommitState::kWalking && !walk_reported_) mask &= ~0x00000F06u;
+  if (commit_doomed_) mask &= ~0x00000F06u;
+  if (commit_uncertain_) mask &= ~0x00FF0F7Fu;
+  return value;
+}
+
+// APB
+
+ApbResult DctModel::apb_read(uint16_t addr) {
+  clear_done();
+  if (addr & 3u) return error_response();
+  if (addr >= DCT_WIN_CAL_A) return table_access(addr, false, 0, 0, -1);
+
+  bool link_recent = recent(status_changed_, status_slack_);
+  uint32_t link_mask = link_recent ? 0u : 0xFFFFFFFFu;
+  uint64_t aligned = lane_aligned();
+  switch (addr) {
+    case DCT_REG_ID:
+      return read_response(DCT_ID_VALUE);
+    case DCT_REG_CAPS:
+      return read_response(static_cast<uint32_t>(egm_en_) | (static_cast<uint32_t>(lanes_count_) << 8) |
+                           (static_cast<uint32_t>(core_) << 16));
+    case DCT_REG_LINK_CTRL:
+      return read_response(static_cast<uint32_t>(force_lock_) << 1, link_recent ? ~2u : ~0u);
+    case DCT_REG_LINK_STATUS: {
+      uint64_t edge = now_ ? now_ - 1 : 0;
+      bool seeking = clear_done_ && !locked_ && edge >= drain_until_;
+      uint32_t mask = link_recent || recent(drain_until_, status_slack_) ? 0u : 3u;
+      return read_response(static_cast<uint32_t>(locked_) | (static_cast<uint32_t>(seeking) << 1), mask | ~3u);
+    }
+    case DCT_REG_LANE_MASK_LO:
+      return read_response(static_cast<uint32_t>(lane_mask_));
+    case DCT_REG_LANE_MASK_HI:
+      return read_response(static_cast<uint32_t>(lane_mask_ >> 32));
+    case DCT_REG_LANE_ALIGNED_LO:
+      return read_response(static_cast<uint32_t>(aligned), link_mask);
+    case DCT_REG_LANE_ALIGNED_HI:
+      return read_response(static_cast<uint32_t>(aligned >> 32), link_mask);
+    case DCT_REG_ORBIT_LEN:
+      return read_response(orbit_len_);
+    case DCT_REG_ORBIT_PRESET:
+      return read_response(orbit_preset_);
+    case DCT_REG_BCN:
+      return read_response(cal_bcn_, near_phase0() ? 0u : 0xFFFFFFFFu);
+    case DCT_REG_ORBIT:
+      return read_response(cal_orbit_, near_phase0() ? 0u : 0xFFFFFFFFu);
+    case DCT_REG_CFG_CTRL:
+      return read_response(0);
+    case DCT_REG_CFG_STATUS: {
+      uint32_t mask = 0;
+      uint32_t value = cfg_status(mask);
+      return read_response(value, mask | 0xFF00F000u);
+    }
+    case DCT_REG_COMMIT_CRC:
+      return read_response(commit_crc_);
+    case DCT_REG_COMMIT_ORBIT:
+      return read_response(commit_orbit_);
+    case DCT_REG_WALK_CRC:
+      return read_response(walk_crc_, walk_crc_known_ && walk_reported_ ? 0xFFFFFFFFu : 0u);
+    case DCT_REG_TABLE_CLEAR:
+      return read_response(0);
+    default:
+      break;
+  }
+  if (addr >= DCT_REG_PARAM_A && addr < DCT_REG_PARAM_A + 4 * DCT_PARAM_WORDS)
+    return read_response(params_[0].word((addr - DCT_REG_PARAM_A) / 4));
+  if (addr >= DCT_REG_PARAM_B && addr < DCT_REG_PARAM_B + 4 * DCT_PARAM_WORDS)
+    return read_response(params_[1].word((addr - DCT_REG_PARAM_B) / 4));
+  return error_response();
+}
+
+ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr) {
+  clear_done();
+  if (addr & 3u) return error_response();
+  if (addr >= DCT_WIN_CAL_A) return table_access(addr, true, data, strb, seen_slverr);
+
+  ApbResult ok;
+  ok.rdata_mask = 0;
+  uint32_t value = data & strobe_mask(strb);
+  uint64_t edge = now_ ? now_ - 1 : 0;
+
+  switch (addr) {
+    case DCT_REG_ID:
+    case DCT_REG_CAPS:
+    case DCT_REG_LINK_STATUS:
+    case DCT_REG_LANE_ALIGNED_LO:
+    case DCT_REG_LANE_ALIGNED_HI:
+    case DCT_REG_BCN:
+    case DCT_REG_ORBIT:
+    case DCT_REG_CFG_STATUS:
+    case DCT_REG_WALK_CRC:
+      return error_response();
+
+    case DCT_REG_LINK_CTRL:
+      if (value & DCT_LINK_CTRL_RESYNC) do_resync();
+      if (value & DCT_LINK_CTRL_FORCE_LOCK) force_lock_ = true;
+      return ok;
+
+    case DCT_REG_LANE_MASK_LO:
+      lane_mask_ = ((lane_mask_ & ~uint64_t{0xFFFFFFFFu}) | merge(static_cast<uint32_t>(lane_mask_), data, strb)) &
+                   all_lanes();
+      return ok;
+
+    case DCT_REG_LANE_MASK_HI: {
+      uint64_t high = merge(static_cast<uint32_t>(lane_mask_ >> 32), data, strb);
+      lane_mask_ = ((lane_mask_ & 0xFFFFFFFFu) | (high << 32)) & all_lanes();
+      return ok;
+    }
+
+    case DCT_REG_ORBIT_LEN: {
+      uint32_t length = merge(orbit_len_, data, strb) & 0xFFFu;
+      if (length < 16) return error_response();
+      orbit_len_ = length;
+      return ok;
+    }
+
+    case DCT_REG_ORBIT_PRESET:
+      orbit_preset_ = merge(orbit_preset_, data, strb) & 0xFFFFFFu;
+      return ok;
+
+    case DCT_REG_COMMIT_CRC:
+    case DCT_REG_COMMIT_ORBIT: {
+      bool pending = commit_ != CommitState::kIdle;
+      ApbResult result = pending ? error_response() : ok;
+      if (commit_ == CommitState::kWalking && !walk_reported_) {
+        result.slverr_known = false;
+        if (seen_slverr == 0) pending = false;
+      }
+      if (pending) return result;
+      if (addr == DCT_REG_COMMIT_CRC) {
+        commit_crc_ = merge(commit_crc_, data, strb);
+      } else {
+        commit_orbit_ = merge(commit_orbit_, data, strb) & 0xFFFFFFu;
+      }
+      return result;
+    }
+
+    case DCT_REG_CFG_CTRL: {
+      uint32_t command = value & 7u;
+      if (command & (command - 1)) return error_response();
+      bool commit_pending = commit_ != CommitState::kIdle;
+      if (command == DCT_CFG_CTRL_COMMIT) {
+        if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
+        commit_ = CommitState::kWalking;
+        walk_reported_ = false;
+        commit_doomed_ = false;
+        commit_uncertain_ = false;
+        commit_accept_orbit_ = cal_orbit_;
+        config_changed_ = edge;
+      } else if (command == DCT_CFG_CTRL_CANCEL) {
+        if (!commit_pending && !bank_.rollback_pending) return error_response();
+        commit_finish(kResultCancelled);
+        walk_reported_ = true;
+      } else if (command == DCT_CFG_CTRL_ROLLBACK) {
+        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || !locked_)
+          return error_response();
+        bank_.rollback_pending = true;
+        config_changed_ = edge;
+      }
+      return ok;
+    }
+
+    case DCT_REG_TABLE_CLEAR:
+      return table_clear(value, seen_slverr);
+
+    default:
+      break;
+  }
+
+  // banked parameters
+  int bank = -1;
+  if (addr >= DCT_REG_PARAM_A && addr < DCT_REG_PARAM_A + 4 * DCT_PARAM_WORDS) bank = 0;
+  if (addr >= DCT_REG_PARAM_B && addr < DCT_REG_PARAM_B + 4 * DCT_PARAM_WORDS) bank = 1;
+  if (bank < 0) return error_response();
+  int index = (addr - (bank ? DCT_REG_PARAM_B : DCT_REG_PARAM_A)) / 4;
+  ApbResult result = shadow_write_check(bank, seen_slverr);
+  if (result.slverr) return result;
+  uint32_t word = merge(params_[bank].word(index), data, strb) & ((1u << kParamWidth[index]) - 1);
+  if (index == 8 && word >= 80) return error_response();
+  params_[bank].set_word(index, word);
+  bank_.dirty = true;
+  return result;
+}
+
+// Shadow-side access rule shared by table, parameter and clear writes. Near
+// the end of a drain the model cannot tell on which side of the phase 0 the
+// design decided, so it follows the response the harness saw.
+ApbResult DctModel::shadow_write_check(int bank, int seen_slverr) const {
+  ApbResult result;
+  result.rdata_mask = 0;
+  bool refused = bank == bank_.active || bank_.drain_count > 0 || shadow_locked();
+  bool open = bank != bank_.active && !shadow_locked() &&
+              ((bank_.drain_count == 1 && near_phase0()) ||
+               (bank_.drain_count == 0 && recent(config_changed_, phase_slack_)));
+  if (commit_uncertain_) open = true;
+  if (open) {
+    result.slverr_known = false;
+    if (seen_slverr >= 0) refused = seen_slverr != 0;
+  }
+  result.slverr = refused;
+  return result;
+}
+
+ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8_t strb, int seen_slverr) {
+  if (addr >= 0xC000u) return error_response();
+  int window = (addr - DCT_WIN_CAL_A) / 0x2000;
+  int table = window & 1;
+  int bank = window >> 1;
+  int offset = (addr - DCT_WIN_CAL_A) % 0x2000;
+  int row = offset / 32;
+  int word = (offset % 32) / 4;
+  if (word == 7 || row >= table_rows(table)) return error_response();
+
+  Row row_data;
+  bool corrected = false;
+  if (!write) {
+    if (!table_row_data(table, bank, row, row_data, corrected)) {
+      ApbResult result = error_response();
+      result.rdata_mask = 0xFFFFFFFFu;
+      return result;
+    }
+    return read_response(codec::get_field(row_data, 32 * word, word == 6 ? 30 : 32));
+  }
+
+  ApbResult result = shadow_write_check(bank, seen_slverr);
+  if (result.slverr) return result;
+  if (!table_row_data(table, bank, row, row_data, corrected)) {
+    ApbResult refused = error_response();
+    refused.slverr_known = result.slverr_known;
+    return refused;
+  }
+  int width = word == 6 ? 30 : 32;
+  uint32_t merged = merge(codec::get_field(row_data, 32 * word, width), data, strb);
+  codec::set_field(row_data, 32 * word, width, merged);
+  table_row_write(table, bank, row, row_data);
+  bank_.dirty = true;
+  return result;
+}
+
+ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
+  bool by_row = value & DCT_TABLE_CLEAR_ROW;
+  bool by_bank = value & DCT_TABLE_CLEAR_BANK;
+  int table = (value & DCT_TABLE_CLEAR_JET) ? 1 : 0;
+  int bank = (value & DCT_TABLE_CLEAR_BANK_B) ? 1 : 0;
+  int row = static_cast<int>(value & DCT_TABLE_CLEAR_ROW_MASK);
+  if (by_row == by_bank) return error_response();
+  if (by_row && row >= table_rows(table)) return error_response();
+
+  ApbResult result = shadow_write_check(bank, seen_slverr);
+  if (result.slverr) return result;
+  if (by_row) {
+    int sram, index;
+    table_location(table, bank, row, sram, index);
+    sram_row(sram, index) = Row{};
+    upset_[sram][index] = false;
+  } else {
+    int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
+    for (int base : bases) {
+      for (int position = 0; position < 32; ++position) {
+        if (!sram_valid(base + position)) continue;
+        srams_[base + position].fill(Row{});
+        upset_[base + position].fill(false);
+      }
+    }
+  }
+  bank_.dirty = true;
+  return result;
+}
+
+bool DctModel::pop_frame(ExpectedFrame& frame) {
+  if (frames_.empty()) return false;
+  frame = frames_.front();
+  frames_.pop_front();
+  return true;
+}
+
+}  // namespace dct

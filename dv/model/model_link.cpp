@@ -1,0 +1,334 @@
+// Link ingest, lock, crossing timing and the crossing pipeline
+
+#include <algorithm>
+
+#include "dct_model.h"
+#include "model_codec.h"
+
+namespace dct {
+
+namespace {
+
+constexpr int kHistory = 16;
+constexpr int kLatency = 72;
+constexpr int kBadRunUnlock = 3;
+constexpr int kFirstBcn = 2;
+
+bool is_bc0_header(bool valid, uint64_t word) { return valid && (word >> 56) == 0xBC && ((word >> 55) & 1u); }
+
+}  // namespace
+
+DctModel::DctModel(int core, bool egm_en) : core_(core), egm_en_(egm_en) {
+  if (core_ != 8 && core_ != 16) core_ = 16;
+  grid_ = core_ + 8;
+  lanes_count_ = grid_ * grid_ / 16;
+  positions_ = grid_ * grid_ / 32;
+  cal_rows_ = grid_ * grid_ / 4;
+  jet_rows_ = core_ * 8;
+  jet_rows_per_position_ = core_ * 4;
+  reset();
+}
+
+void DctModel::reset() {
+  now_ = 0;
+  clear_done_ = false;
+  clear_done_cycle_ = 0;
+  history_.clear();
+
+  lanes_.fill(Lane{});
+  locked_ = false;
+  collecting_ = false;
+  for (auto& offsets : collect_offsets_) offsets.clear();
+  force_lock_ = false;
+  lock_r_ = 0;
+  next_crossing_ = 0;
+  drain_until_ = 0;
+  bcn_ = 0;
+  orbit_ = 0;
+  arriving_.clear();
+  status_changed_ = 0;
+
+  phase_ = 8;
+  hold_target_ = 0;
+  last_phase0_ = 0;
+  cal_bcn_ = 0;
+  cal_orbit_ = 0;
+
+  lane_mask_ = 0;
+  orbit_len_ = 3564;
+  orbit_preset_ = 0;
+  commit_crc_ = 0;
+  commit_orbit_ = 0;
+  walk_crc_ = 0;
+  walk_crc_known_ = true;
+
+  bank_ = BankState{};
+  params_[0] = Params{};
+  params_[1] = Params{};
+  commit_ = CommitState::kIdle;
+  walk_reported_ = false;
+  commit_accept_orbit_ = 0;
+  commit_uncertain_ = false;
+  commit_doomed_ = false;
+  config_changed_ = 0;
+
+  srams_.assign(128, std::array<Row, kSramDepth>{});
+  upset_.assign(128, std::array<bool, kSramDepth>{});
+
+  in_flight_.clear();
+  frames_.clear();
+}
+
+void DctModel::clear_done() {
+  if (clear_done_) return;
+  clear_done_ = true;
+  clear_done_cycle_ = now_;
+}
+
+uint64_t DctModel::all_lanes() const {
+  return lanes_count_ == 64 ? ~uint64_t{0} : (uint64_t{1} << lanes_count_) - 1;
+}
+
+uint64_t DctModel::unmasked_lanes() const { return all_lanes() & ~lane_mask_; }
+
+uint64_t DctModel::lane_aligned() const {
+  uint64_t aligned = 0;
+  for (int l = 0; l < lanes_count_; ++l) {
+    if (lanes_[l].aligned) aligned |= uint64_t{1} << l;
+  }
+  return aligned;
+}
+
+uint64_t DctModel::lane_word(int lane, uint64_t cycle, bool& valid) const {
+  uint64_t age = now_ - cycle;
+  if (cycle > now_ || age >= history_.size()) {
+    valid = false;
+    return 0;
+  }
+  const LaneInputs& inputs = history_[age];
+  valid = (inputs.valid >> lane) & 1u;
+  return inputs.data[lane];
+}
+
+void DctModel::cycle(const LaneInputs& inputs) {
+  history_.push_front(inputs);
+  while (history_.size() > kHistory) history_.pop_back();
+
+  if (!clear_done_ && clear_cycles_ >= 0 && now_ >= static_cast<uint64_t>(clear_cycles_)) clear_done();
+
+  if (clear_done_) {
+    // link
+    if (locked_) {
+      if (now_ == lock_r_ + 9 * next_crossing_) crossing_start(next_crossing_++);
+      while (!arriving_.empty() && arriving_.front().a_cycle == now_) {
+        crossing_check(arriving_.front());
+        arriving_.pop_front();
+      }
+    } else {
+      seek_lock();
+    }
+
+    // phase counter, held in phase 8 to line up with the first crossing
+    if (phase_ == 8 && hold_target_ != 0 && now_ < hold_target_) {
+      phase_ = 8;
+    } else {
+      phase_ = (phase_ + 1) % 9;
+    }
+    if (hold_target_ != 0 && now_ >= hold_target_) hold_target_ = 0;
+    if (phase_ == 0) phase0_tick();
+  }
+
+  // retire crossings whose output has been presented
+  while (!in_flight_.empty() && in_flight_.front().tagged &&
+         in_flight_.front().crossing.a_cycle + kLatency + kFrameWords <= now_)
+    in_flight_.pop_front();
+
+  ++now_;
+}
+
+void DctModel::seek_lock() {
+  bool ready = now_ >= drain_until_;
+  if (!ready) return;
+
+  uint64_t unmasked = unmasked_lanes();
+  const LaneInputs& inputs = history_.front();
+  if (!collecting_) {
+    bool any = false;
+    for (int l = 0; l < lanes_count_; ++l) {
+      if (((unmasked >> l) & 1u) && is_bc0_header((inputs.valid >> l) & 1u, inputs.data[l])) any = true;
+    }
+    if (!any) return;
+    collecting_ = true;
+    collect_start_ = now_;
+    for (auto& offsets : collect_offsets_) offsets.clear();
+  }
+
+  int offset = static_cast<int>(now_ - collect_start_);
+  for (int l = 0; l < lanes_count_; ++l) {
+    if (((unmasked >> l) & 1u) && is_bc0_header((inputs.valid >> l) & 1u, inputs.data[l]))
+      collect_offsets_[l].push_back(offset);
+  }
+  if (offset == 8) decide_lock();
+}
+
+void DctModel::decide_lock() {
+  collecting_ = false;
+  uint64_t unmasked = unmasked_lanes();
+
+  // window holding the most lanes, lowest start on a tie
+  int best_window = 0;
+  int best_count = -1;
+  for (int w = 0; w <= 4; ++w) {
+    int count = 0;
+    for (int l = 0; l < lanes_count_; ++l) {
+      for (int offset : collect_offsets_[l]) {
+        if (offset >= w && offset <= w + 4) {
+          ++count;
+          break;
+        }
+      }
+    }
+    if (count > best_count) {
+      best_count = count;
+      best_window = w;
+    }
+  }
+
+  std::array<int, kMaxLanes> first{};
+  bool every_lane = true;
+  for (int l = 0; l < lanes_count_; ++l) {
+    first[l] = -1;
+    for (int offset : collect_offsets_[l]) {
+      if (offset >= best_window && offset <= best_window + 4) {
+        first[l] = offset;
+        break;
+      }
+    }
+    if (((unmasked >> l) & 1u) && first[l] < 0) every_lane = false;
+  }
+
+  if (!every_lane && !force_lock_) return;
+  force_lock_ = false;
+
+  // lock on this BC0 crossing
+  lock_r_ = collect_start_ + best_window + 4;
+  for (int l = 0; l < lanes_count_; ++l) {
+    Lane& lane = lanes_[l];
+    lane = Lane{};
+    if (first[l] >= 0) {
+      lane.aligned = true;
+      lane.tap = static_cast<int>(lock_r_ - (collect_start_ + first[l]));
+    }
+  }
+  locked_ = true;
+  bcn_ = 0;
+  orbit_ = orbit_preset_;
+  next_crossing_ = 1;
+  arriving_.clear();
+  hold_target_ = lock_r_ + 9 * kFirstBcn + 8 + phase0_offset_;
+  mark_status_change();
+}
+
+void DctModel::crossing_start(uint64_t index) {
+  if (bcn_ + 1 >= orbit_len_) {
+    bcn_ = 0;
+    orbit_ = (orbit_ + 1) & 0xFFFFFF;
+  } else {
+    ++bcn_;
+  }
+  if (bcn_ == 0) relock_lanes(now_);
+  if (index < kFirstBcn) return;
+
+  Crossing crossing;
+  crossing.index = index;
+  crossing.a_cycle = now_ + 8;
+  crossing.bcn = bcn_;
+  crossing.orbit = orbit_;
+  arriving_.push_back(crossing);
+}
+
+void DctModel::relock_lanes(uint64_t r_cycle) {
+  uint64_t unmasked = unmasked_lanes();
+  for (int l = 0; l < lanes_count_; ++l) {
+    if (!((unmasked >> l) & 1u)) continue;
+    for (int tap = 4; tap >= 0; --tap) {
+      bool valid = false;
+      uint64_t word = lane_word(l, r_cycle - tap, valid);
+      if (!is_bc0_header(valid, word)) continue;
+      if (!lanes_[l].aligned || lanes_[l].tap != tap) mark_status_change();
+      lanes_[l].aligned = true;
+      lanes_[l].tap = tap;
+      break;
+    }
+  }
+}
+
+void DctModel::crossing_check(Crossing crossing) {
+  uint64_t r_cycle = crossing.a_cycle - 8;
+  crossing.lane_bad = 0;
+  crossing.raw.assign(grid_ * grid_, 0);
+  int patches = grid_ / 4;
+
+  for (int l = 0; l < lanes_count_; ++l) {
+    Lane& lane = lanes_[l];
+    bool bad = !lane.aligned;
+    if (lane.aligned) {
+      std::array<uint64_t, kFrameWords> words{};
+      bool frame_bad = false;
+      for (int k = 0; k < kFrameWords; ++k) {
+        bool valid = false;
+        words[k] = lane_word(l, r_cycle - lane.tap + k, valid);
+        if (!valid) frame_bad = true;
+      }
+      uint64_t header = words[0];
+      if ((header >> 56) != 0xBC) frame_bad = true;
+      if (((header >> 32) & 0xFF) != static_cast<uint64_t>(l)) frame_bad = true;
+      if (((header >> 40) & 0xFFF) != crossing.bcn) frame_bad = true;
+      if (((header >> 55) & 1u) != static_cast<uint64_t>(crossing.bcn == 0)) frame_bad = true;
+      if ((words[8] & 0xFFFF) != codec::crc16_words(words.data(), 8)) frame_bad = true;
+
+      if (frame_bad) {
+        if (++lane.bad_run >= kBadRunUnlock) {
+          lane = Lane{};
+          mark_status_change();
+        }
+      } else {
+        lane.bad_run = 0;
+      }
+      bad = frame_bad;
+
+      if (!bad && !((lane_mask_ >> l) & 1u)) {
+        for (int t = 0; t < 16; ++t) {
+          uint32_t tower = 0;
+          for (int b = 0; b < 22; ++b) {
+            int bit = 22 * t + b;
+            tower |= static_cast<uint32_t>((words[1 + bit / 64] >> (bit % 64)) & 1u) << b;
+          }
+          int phi = 4 * (l / patches) + t / 4;
+          int eta = 4 * (l % patches) + t % 4;
+          crossing.raw[phi * grid_ + eta] = tower;
+        }
+      }
+    }
+    if ((lane_mask_ >> l) & 1u) bad = true;
+    if (bad) crossing.lane_bad |= uint64_t{1} << l;
+  }
+
+  Pending pending;
+  pending.crossing = crossing;
+  pending.phase0 = crossing.a_cycle + phase0_offset_;
+  in_flight_.push_back(pending);
+  drain_until_ = crossing.a_cycle + kLatency + kFrameWords;
+}
+
+void DctModel::do_resync() {
+  for (int l = 0; l < kMaxLanes; ++l) lanes_[l] = Lane{};
+  locked_ = false;
+  collecting_ = false;
+  arriving_.clear();
+  hold_target_ = 0;
+  mark_status_change();
+  if (commit_ != CommitState::kIdle || bank_.rollback_pending) commit_finish(6);
+}
+
+}  // namespace dct

@@ -1,0 +1,821 @@
+// Self-test of the reference model against figures worked from the specification
+
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+
+#include "../../sw/dct_regs.h"
+#include "dct_model.h"
+#include "model_codec.h"
+
+using namespace dct;
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check(bool condition, const std::string& what) {
+  ++checks;
+  if (!condition) {
+    ++failures;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string row_hex(const Row& row, int bits) {
+  std::string text;
+  char digit[3];
+  for (int byte = (bits + 7) / 8 - 1; byte >= 0; --byte) {
+    std::snprintf(digit, sizeof digit, "%02x", static_cast<unsigned>((row[byte / 8] >> (8 * (byte % 8))) & 0xFF));
+    text += digit;
+  }
+  return text;
+}
+
+// Lane frames
+
+std::array<uint64_t, 9> lane_frame(int lane, uint32_t bcn, const uint32_t towers[16]) {
+  std::array<uint64_t, 9> words{};
+  words[0] = (uint64_t{0xBC} << 56) | (uint64_t{bcn == 0} << 55) | (uint64_t{bcn & 0xFFF} << 40) |
+             (uint64_t(lane & 0xFF) << 32);
+  for (int t = 0; t < 16; ++t) {
+    for (int b = 0; b < 22; ++b) {
+      int bit = 22 * t + b;
+      if ((towers[t] >> b) & 1u) words[1 + bit / 64] |= uint64_t{1} << (bit % 64);
+    }
+  }
+  words[8] = codec::crc16_words(words.data(), 8);
+  return words;
+}
+
+void test_crc() {
+  const char* text = "123456789";
+  check(codec::crc16(reinterpret_cast<const uint8_t*>(text), 9) == 0x29B1, "CRC-16 of 123456789 is 0x29B1");
+  check(codec::crc32(reinterpret_cast<const uint8_t*>("1234"), 4) == 0x9BE3E0A3u, "CRC-32 of 1234 is 0x9BE3E0A3");
+  check(codec::crc32(reinterpret_cast<const uint8_t*>(text), 9) == 0xCBF43926u, "CRC-32 of 123456789");
+
+  // lane frame example: lane 7, BCN 0x123, ECAL 10t+1, HCAL t, flags t%4
+  const uint64_t expected[9] = {0xBC01230700000000ull, 0x0081540102C00001ull, 0x050CC01029C0307Eull,
+                                0x2051C0711E0183D4ull, 0xB1BE0286540916C0ull, 0x88D40D20C03079C0ull,
+                                0x00000000C0F25E03ull, 0x0000000000000000ull, 0x0000000000001F5Cull};
+  uint32_t towers[16];
+  for (int t = 0; t < 16; ++t) towers[t] = (10u * t + 1) | (uint32_t(t) << 10) | (uint32_t(t % 4) << 20);
+  std::array<uint64_t, 9> words = lane_frame(7, 0x123, towers);
+  for (int w = 0; w < 9; ++w) check(words[w] == expected[w], "example frame word " + std::to_string(w) + " " + hex(words[w]));
+  check(codec::crc16_words(expected, 8) == 0x1F5C, "example frame CRC word 8 is 0x1F5C");
+}
+
+// Codec
+
+Row random_data(std::mt19937_64& random) {
+  Row data{random(), random(), random(), random()};
+  data[3] &= (uint64_t{1} << (kRowDataBits - 192)) - 1;
+  return data;
+}
+
+void test_codec(const char* dump_path) {
+  std::mt19937_64 random(12345);
+  FILE* dump = dump_path ? std::fopen(dump_path, "w") : nullptr;
+  if (dump_path && !dump) check(false, std::string("open ") + dump_path);
+
+  check(codec::encode(Row{}) == Row{}, "all-zero row is a codeword");
+
+  for (int trial = 0; trial < 200; ++trial) {
+    Row data = trial == 0 ? Row{} : random_data(random);
+    if (trial == 1) data = Row{~0ull, ~0ull, ~0ull, (uint64_t{1} << 30) - 1};
+    Row codeword = codec::encode(data);
+    Row out, fixed;
+    check(codec::decode(codeword, out, fixed) == codec::Status::kClean && out == data, "clean decode");
+    if (dump && trial < 40) std::fprintf(dump, "row %s %s\n", row_hex(data, 222).c_str(), row_hex(codeword, 256).c_str());
+
+    // every single upset, and bits 252..255 are ignored
+    for (int bit = 0; bit < 256; ++bit) {
+      Row upset = codeword;
+      codec::flip_bit(upset, bit);
+      codec::Status status = codec::decode(upset, out, fixed);
+      bool ok = out == data && (bit >= 252 ? status == codec::Status::kClean : status == codec::Status::kCorrected);
+      if (!ok) check(false, "single upset at bit " + std::to_string(bit));
+    }
+
+    // every horizontally adjacent double upset
+    for (int bit = 0; bit + 1 < 252; ++bit) {
+      Row upset = codeword;
+      codec::flip_bit(upset, bit);
+      codec::flip_bit(upset, bit + 1);
+      if (!(codec::decode(upset, out, fixed) == codec::Status::kCorrected && out == data))
+        check(false, "adjacent double upset at bit " + std::to_string(bit));
+    }
+
+    // two symbols hit is always flagged
+    for (int k = 0; k < 20; ++k) {
+      int first = static_cast<int>(random() % 28);
+      int second = static_cast<int>(random() % 27);
+      if (second >= first) ++second;
+      Row upset = codeword;
+      codec::set_field(upset, 9 * first, 8, codec::get_field(upset, 9 * first, 8) ^ (1 + random() % 255));
+      codec::set_field(upset, 9 * second, 8, codec::get_field(upset, 9 * second, 8) ^ (1 + random() % 255));
+      if (codec::decode(upset, out, fixed) != codec::Status::kUncorrectable)
+        check(false, "two-symbol error detected, slots " + std::to_string(first) + " " + std::to_string(second));
+    }
+
+    // one symbol error for the reedsolo decode cross-check
+    if (dump && trial < 40) {
+      Row upset = codeword;
+      int slot = static_cast<int>(random() % 28);
+      codec::set_field(upset, 9 * slot, 8, codec::get_field(upset, 9 * slot, 8) ^ (1 + random() % 255));
+      codec::decode(upset, out, fixed);
+      std::fprintf(dump, "fix %s %s\n", row_hex(upset, 256).c_str(), row_hex(fixed, 256).c_str());
+    }
+  }
+  check(checks > 0, "codec checks ran");
+  if (dump) std::fclose(dump);
+}
+
+// CORDIC against double precision
+
+void test_cordic() {
+  const double pi = std::acos(-1.0);
+  for (int magnitude : {1, 2, 3, 5, 40, 517, 4000, 65000, 600000}) {
+    int bins_off = 0, magnitude_off = 0;
+    for (int step = 0; step < 1440; ++step) {
+      double angle = (step + 0.37) * 2 * pi / 1440;
+      // X and Y carry the 16384 scale of the ring table
+      double x = magnitude * 16384.0 * std::cos(angle);
+      double y = magnitude * 16384.0 * std::sin(angle);
+      CordicResult result = DctModel::cordic(std::llround(x), std::llround(y));
+      double exact_magnitude = std::hypot(x, y) / 16384.0;
+      int exact_bin = static_cast<int>(std::floor(std::fmod(std::atan2(y, x) / (2 * pi) * 144.0 + 144.0, 144.0)));
+      int distance = std::abs(static_cast<int>(result.bin) - exact_bin);
+      distance = std::min(distance, 144 - distance);
+      if (distance > 1) ++bins_off;
+      if (std::fabs(result.magnitude - exact_magnitude) > std::max(2.0, 0.01 * exact_magnitude)) ++magnitude_off;
+    }
+    check(magnitude_off == 0, "CORDIC magnitude " + std::to_string(magnitude) + " within 1% or 2 LSB");
+    // the bin claim holds from 1 ET, the resolution of the sums
+    if (magnitude >= 1) {
+      check(bins_off == 0, "CORDIC bin of magnitude " + std::to_string(magnitude) + " within one bin");
+    } else {
+      std::printf("  note: magnitude %d ET, %d of 1440 angles more than one bin off\n", magnitude, bins_off);
+    }
+  }
+  CordicResult zero = DctModel::cordic(63, 63);
+  check(zero.magnitude == 0 && zero.bin == 0, "CORDIC of a vector under 1/256 ET is zero");
+  CordicResult west = DctModel::cordic(-1000 * 16384, 0);
+  check(west.magnitude == 1000 && west.bin == 72, "CORDIC of (-1000, 0) is 1000 at bin 72");
+  check(DctModel::ring_cos(0) == 16371 && DctModel::ring_sin(0) == 643, "ring row 0 cosine and sine");
+  check(DctModel::ring_cos(20) == -643 && DctModel::ring_sin(20) == 16371, "ring row 20 cosine and sine");
+}
+
+// e/gamma and jets worked by hand
+
+struct TowerGrid {
+  int grid;
+  std::vector<Tower> towers;
+  explicit TowerGrid(int core) : grid(core + 8), towers(grid * grid) {}
+  void set(int core_eta, int core_phi, uint32_t ecal, uint32_t hcal, uint32_t flags = 0) {
+    Tower& tower = towers[(core_phi + 4) * grid + core_eta + 4];
+    tower.ecal = ecal;
+    tower.hcal = hcal;
+    tower.total = ecal + hcal;
+    tower.flags = flags;
+  }
+};
+
+void test_egamma() {
+  DctModel model(16, true);
+  TowerGrid grid(16);
+  Params params;
+
+  // equal neighbours along eta: the higher eta wins
+  grid.set(5, 5, 20, 2);
+  grid.set(6, 5, 20, 0, 1);
+  grid.set(8, 5, 0, 10);
+  // equal neighbours along phi: the higher phi wins
+  grid.set(10, 10, 30, 0);
+  grid.set(10, 11, 30, 0);
+  // H/E cut fails, spike is no seed
+  grid.set(2, 13, 8, 2);
+  grid.set(13, 2, 50, 0, 2);
+
+  std::vector<EgCandidate> slots = model.find_egamma(grid.towers, params);
+  int valid = 0;
+  for (const EgCandidate& candidate : slots) valid += candidate.valid;
+  check(valid == 2, "two e/gamma candidates, got " + std::to_string(valid));
+  const EgCandidate& first = slots[19];
+  check(first.valid && first.et == 40 && first.eta == 6 && first.phi == 5 && first.iso && first.fg,
+        "e/gamma eta tie: seed (6,5) slot 19, ET 40, iso at equality, fg");
+  const EgCandidate& second = slots[45];
+  check(second.valid && second.et == 60 && second.eta == 10 && second.phi == 11 && second.iso && !second.fg,
+        "e/gamma phi tie: seed (10,11) slot 45, ET 60");
+  check(!slots[49].valid && !slots[6].valid, "H/E cut and SPIKE veto");
+
+  // the ring just over the isolation limit
+  grid.set(8, 5, 0, 11);
+  slots = model.find_egamma(grid.towers, params);
+  check(slots[19].valid && !slots[19].iso, "ring 11 against E3 40 is not isolated");
+
+  DctModel lite(16, false);
+  slots = lite.find_egamma(grid.towers, params);
+  bool none = true;
+  for (const EgCandidate& candidate : slots) none = none && !candidate.valid;
+  check(none, "no e/gamma candidates without the finder");
+}
+
+Row jet_row(int entry, uint32_t gain, int32_t offset) {
+  Row data{};
+  codec::set_field(data, 27 * entry, 11, gain);
+  codec::set_field(data, 27 * entry + 11, 10, static_cast<uint32_t>(offset) & 0x3FF);
+  return data;
+}
+
+void test_jets() {
+  DctModel model(16, true);
+  Params params;
+  bool mem_ue = false;
+
+  // seed 100 with four pile-up strips 3, 5, 7 and 6
+  TowerGrid grid(16);
+  grid.set(7, 7, 0, 100);
+  grid.set(7, 12, 0, 3);
+  grid.set(7, 2, 0, 5);
+  grid.set(12, 7, 0, 7);
+  grid.set(2, 7, 0, 6);
+  model.table_row_write(1, 0, 56, jet_row(3, 0x180, -5));
+  std::vector<Jet> jets = model.find_jets(grid.towers, params, 0, mem_ue);
+  check(jets[5].valid && jets[5].et == 82 && jets[5].eta == 7 && jets[5].phi == 7,
+        "jet (7,7): J 100, PU 14, pileup 42, et 58, code 3, cal 82 (got " + std::to_string(jets[5].et) + ")");
+
+  // seed on the core edge, the W strip takes the E value
+  TowerGrid edge(16);
+  edge.set(0, 8, 0, 50);
+  edge.set(5, 8, 0, 4);
+  edge.set(1, 13, 0, 2);
+  model.table_row_write(1, 0, 0, jet_row(2, 0x100, 0));
+  jets = model.find_jets(edge.towers, params, 0, mem_ue);
+  check(jets[8].valid && jets[8].et == 32 && jets[8].eta == 0 && jets[8].phi == 8,
+        "edge jet (0,8): PU 6, pileup 18, et 32 (got " + std::to_string(jets[8].et) + ")");
+  check(!mem_ue, "no MEM_UE");
+
+  // equal seeds two towers apart in eta, and a zero-gain row drops a jet
+  TowerGrid tie(16);
+  tie.set(10, 10, 40, 0);
+  tie.set(12, 10, 40, 0);
+  tie.set(2, 1, 0, 30);
+  model.table_row_write(1, 0, 96, jet_row(5, 0x100, 0));
+  jets = model.find_jets(tie.towers, params, 0, mem_ue);
+  check(jets[11].valid && jets[11].et == 80 && jets[11].eta == 12 && jets[11].phi == 10, "jet tie: seed (12,10) with J 80");
+  int valid = 0;
+  for (const Jet& jet : jets) valid += jet.valid;
+  check(valid == 1, "zero JET gain drops the jet at (2,1)");
+
+  // uncorrectable JET row drops the jet and raises MEM_UE
+  int sram, row;
+  model.table_location(1, 0, 96, sram, row);
+  check(sram == kSramJetB - 31 && row == 32, "JET row 96 sits in bank A position 1 row 32");
+  model.flip(sram, row, 0);
+  model.flip(sram, row, 9);
+  mem_ue = false;
+  jets = model.find_jets(tie.towers, params, 0, mem_ue);
+  check(!jets[11].valid && mem_ue, "uncorrectable JET row drops the jet with MEM_UE");
+
+  // calibration of one layer
+  check(DctModel::calibrate_layer(1023, 255, 0, 1023) == 1023, "saturated input stays saturated");
+  check(DctModel::calibrate_layer(100, 10, 192, 0) == 135, "(90*1.5) = 135");
+  check(DctModel::calibrate_layer(3, 2, 64, 0) == 1, "round half up of 0.5");
+  check(DctModel::calibrate_layer(1022, 0, 511, 0) == 1023, "product saturates at 1023");
+  check(DctModel::calibrate_layer(20, 0, 128, 21) == 0, "under threshold is zero");
+}
+
+// Whole model: lock, latency, frames, commit and swap
+
+struct Stimulus {
+  int lanes;
+  int grid;
+  uint32_t orbit_len;
+  std::array<int, kMaxLanes> skew{};
+  std::mt19937 random{7};
+  // word k of crossing x on lane l, crossings numbered from the first BC0
+  std::vector<std::vector<std::array<uint64_t, 9>>> frames;
+  std::vector<std::vector<uint32_t>> raw;  // per crossing, grid towers
+  uint64_t first_cycle = 0;
+
+  Stimulus(int lane_count, int grid_edge, uint32_t length) : lanes(lane_count), grid(grid_edge), orbit_len(length) {}
+
+  void make(int crossings) {
+    frames.assign(crossings, std::vector<std::array<uint64_t, 9>>(lanes));
+    raw.assign(crossings, std::vector<uint32_t>(grid * grid, 0));
+    int patches = grid / 4;
+    for (int x = 0; x < crossings; ++x) {
+      for (int l = 0; l < lanes; ++l) {
+        uint32_t towers[16];
+        for (int t = 0; t < 16; ++t) {
+          uint32_t ecal = random() % 8 == 0 ? random() % 200 : 0;
+          uint32_t hcal = random() % 8 == 0 ? random() % 100 : 0;
+          if (random() % 300 == 0) ecal = 1023;
+          towers[t] = ecal | (hcal << 10) | ((random() % 4u) << 20);
+          int phi = 4 * (l / patches) + t / 4;
+          int eta = 4 * (l % patches) + t % 4;
+          raw[x][phi * grid + eta] = towers[t];
+        }
+        frames[x][l] = lane_frame(l, x % orbit_len, towers);
+      }
+    }
+  }
+
+  // the earliest lane sends word 0 of crossing 0 at first_cycle
+  LaneInputs at(uint64_t cycle) const {
+    LaneInputs inputs;
+    for (int l = 0; l < lanes; ++l) {
+      if (cycle < first_cycle + skew[l]) continue;
+      uint64_t offset = cycle - first_cycle - skew[l];
+      uint64_t x = offset / 9;
+      if (x >= frames.size()) continue;
+      inputs.valid |= uint64_t{1} << l;
+      inputs.data[l] = frames[x][l][offset % 9];
+    }
+    return inputs;
+  }
+};
+
+uint32_t core_sum(const std::vector<uint32_t>& raw, int grid, bool identity) {
+  uint32_t sum = 0;
+  for (int phi = 4; phi < grid - 4; ++phi) {
+    for (int eta = 4; eta < grid - 4; ++eta) {
+      uint32_t ecal = raw[phi * grid + eta] & 0x3FF;
+      uint32_t hcal = (raw[phi * grid + eta] >> 10) & 0x3FF;
+      if (!identity) {
+        ecal = ecal == 1023 ? 1023 : 0;
+        hcal = hcal == 1023 ? 1023 : 0;
+      }
+      sum += ecal + hcal;
+    }
+  }
+  return sum;
+}
+
+uint32_t shadow_crc(DctModel& model, int bank) {
+  uint32_t crc = 0;
+  auto feed = [&](uint16_t addr) {
+    ApbResult result = model.apb_read(addr);
+    uint8_t bytes[4] = {uint8_t(result.rdata), uint8_t(result.rdata >> 8), uint8_t(result.rdata >> 16),
+                        uint8_t(result.rdata >> 24)};
+    crc = codec::crc32(bytes, 4, crc);
+  };
+  for (int row = 0; row < model.table_rows(0); ++row)
+    for (int w = 0; w < 7; ++w) feed(static_cast<uint16_t>(DCT_WIN_CAL(bank) + 32 * row + 4 * w));
+  for (int row = 0; row < model.table_rows(1); ++row)
+    for (int w = 0; w < 7; ++w) feed(static_cast<uint16_t>(DCT_WIN_JET(bank) + 32 * row + 4 * w));
+  for (int w = 0; w < 9; ++w) feed(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w));
+  return crc;
+}
+
+void test_top(int core) {
+  std::string tag = "CORE " + std::to_string(core) + ": ";
+  DctModel model(core, true);
+  int grid = core + 8;
+  const uint32_t orbit_len = 16;
+  Stimulus stimulus(model.lanes(), grid, orbit_len);
+  stimulus.make(140);
+  for (int l = 0; l < model.lanes(); ++l) stimulus.skew[l] = (l * 3) % 5;
+  stimulus.first_cycle = 200;
+
+  // lane 3 sends a bad CRC in crossings 20 to 22 and comes back at the next BC0
+  for (int x = 20; x <= 22; ++x) stimulus.frames[x][3][8] ^= 1;
+
+  uint64_t cycle = 0;
+  auto step = [&](int count) {
+    for (int i = 0; i < count; ++i) model.cycle(stimulus.at(cycle++));
+  };
+  step(80);
+  check(model.apb_read(DCT_REG_ID).rdata == DCT_ID_VALUE, tag + "ID");
+  check(!model.apb_write(DCT_REG_ORBIT_LEN, orbit_len, 0xF).slverr, tag + "ORBIT_LEN 16 accepted");
+  check(model.apb_write(DCT_REG_ORBIT_LEN, 15, 0xF).slverr, tag + "ORBIT_LEN 15 refused");
+  check(model.apb_write(DCT_REG_ORBIT_PRESET, 0x100, 0xF).slverr == false, tag + "ORBIT_PRESET");
+  check(model.apb_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, 0xF).slverr, tag + "COMMIT while unlocked");
+  check(model.apb_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, 0xF).slverr, tag + "ROLLBACK before a swap");
+  check(model.apb_write(DCT_WIN_CAL_A, 1, 0xF).slverr, tag + "write to the active bank");
+  check(model.apb_write(DCT_WIN_CAL_B + 28, 1, 0xF).slverr, tag + "word 7 of a row is not mapped");
+  check(model.apb_read(static_cast<uint16_t>(DCT_WIN_JET_B + 32 * model.table_rows(1))).slverr, tag + "row past the table");
+  check(model.apb_write(DCT_REG_PARAM_B + DCT_PAR_PHI_OFFSET, 80, 0xF).slverr, tag + "PHI_OFFSET 80 refused");
+  check(model.apb_write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_ROW | DCT_TABLE_CLEAR_BANK | DCT_TABLE_CLEAR_BANK_B, 0xF).slverr,
+        tag + "TABLE_CLEAR with ROW and BANK");
+
+  // lock on the first BC0 and check every lane's tap
+  step(240);
+  check(model.locked(), tag + "locked");
+  bool taps = true;
+  for (int l = 0; l < model.lanes(); ++l) taps = taps && model.lane_tap(l) == 4 - stimulus.skew[l];
+  check(taps, tag + "taps are 4 minus the skew");
+
+  // identity calibration and a new epoch in bank B
+  for (int row = 0; row < model.table_rows(0); ++row) {
+    Row data{};
+    for (int j = 0; j < 4; ++j) {
+      codec::set_field(data, 54 * j + 8, 9, 128);
+      codec::set_field(data, 54 * j + 35, 9, 128);
+    }
+    for (int w = 0; w < 7; ++w) {
+      ApbResult result = model.apb_write(static_cast<uint16_t>(DCT_WIN_CAL_B + 32 * row + 4 * w),
+                                         codec::get_field(data, 32 * w, w == 6 ? 30 : 32), 0xF);
+      if (result.slverr) check(false, tag + "CAL bank B write row " + std::to_string(row));
+    }
+  }
+  check(!model.apb_write(DCT_REG_PARAM_B + DCT_PAR_EPOCH, 0x42, 0x1).slverr, tag + "EPOCH write");
+  uint32_t crc = shadow_crc(model, 1);
+  model.apb_write(DCT_REG_COMMIT_CRC, crc, 0xF);
+  uint32_t orbit = model.apb_read(DCT_REG_ORBIT).rdata;
+  uint32_t target = (orbit + 3) & 0xFFFFFF;
+  model.apb_write(DCT_REG_COMMIT_ORBIT, target, 0xF);
+  check(!model.apb_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, 0xF).slverr, tag + "COMMIT accepted");
+  check(model.apb_write(DCT_REG_COMMIT_CRC, 0, 0xF).slverr, tag + "COMMIT_CRC refused while pending");
+  step(3);
+  model.walk_done();
+  uint32_t mask = 0;
+  ApbResult status = model.apb_read(DCT_REG_CFG_STATUS);
+  mask = status.rdata_mask;
+  check((status.rdata & mask & (DCT_CFG_STATUS_ARMED | DCT_CFG_STATUS_BUSY)) == (DCT_CFG_STATUS_ARMED | DCT_CFG_STATUS_BUSY),
+        tag + "commit armed");
+
+  // run to the end of traffic and check every frame
+  uint64_t first_word = stimulus.first_cycle + 8;  // earliest lane, word 8 of crossing 0
+  int seen = 0, swapped = 0, lane_bad_seen = 0;
+  bool order = true, contents = true, drain_checked = false;
+  uint32_t previous_bcn = 1;
+  for (int x = 0; x < 140 + 12; ++x) {
+    step(9);
+    if (model.active_bank() == 1 && !drain_checked) {
+      check(model.apb_write(DCT_WIN_CAL_A, 1, 0xF).slverr, tag + "write to the draining bank");
+      drain_checked = true;
+    }
+    ExpectedFrame frame;
+    while (model.pop_frame(frame)) {
+      int crossing = static_cast<int>((frame.cycle - 76 - first_word) / 9);
+      if (crossing >= 140) {
+        if (frame.options.front().lane1[1] != (uint64_t{1} << model.lanes()) - 1) contents = false;
+        continue;
+      }
+      if (frame.cycle != first_word + 9 * crossing + 76) order = false;
+      if (frame.bcn != (previous_bcn + 1) % orbit_len) order = false;
+      previous_bcn = frame.bcn;
+      const FrameWords& words = frame.options.front();
+      uint64_t header = words.lane0[0];
+      bool bank_b = (header >> 4) & 1u;
+      bool configured = header & 1u;
+      uint32_t epoch = (header >> 32) & 0xFF;
+      uint32_t et = static_cast<uint32_t>((words.lane0[5] >> 32) & 0xFFFFF);
+      uint32_t frame_orbit = (header >> 8) & 0xFFFFFF;
+      const std::vector<uint32_t>& raw = stimulus.raw[crossing];
+      uint64_t lane_bad = words.lane1[1] & 0xFFFFFFFFFull;
+
+      if (lane_bad == 0) {
+        uint32_t want = core_sum(raw, grid, bank_b);
+        if (et != want) {
+          contents = false;
+          std::printf("  crossing %d ET %u expected %u\n", crossing, et, want);
+        }
+      } else {
+        ++lane_bad_seen;
+        if (lane_bad != 8 || !((header >> 3) & 1u) || crossing < 20 || crossing > 31) contents = false;
+      }
+      if (bank_b) {
+        ++swapped;
+        if (epoch != 0x42 || !configured) contents = false;
+        if (swapped == 1 && (frame.bcn != 0 || frame_orbit != target)) contents = false;
+      } else if (epoch != 0 || configured) {
+        contents = false;
+      }
+      if (words.lane0[0] != words.lane1[0]) contents = false;
+      if ((words.lane0[8] & 0xFFFF) != codec::crc16_words(words.lane0.data(), 8)) contents = false;
+      ++seen;
+    }
+  }
+  check(seen == 138, tag + "138 frames from BCN 2 on, got " + std::to_string(seen));
+  check(order, tag + "frames at E + 76 in BCN order");
+  check(contents, tag + "frame contents, epochs and lane-bad map");
+  check(swapped > 0 && swapped < seen, tag + "swap at the target BC0");
+  // bad frames 20..22, then unaligned until the BC0 crossing 32
+  check(lane_bad_seen == 12, tag + "lane 3 bad for crossings 20 to 31, got " + std::to_string(lane_bad_seen));
+  check(drain_checked, tag + "drain checked");
+}
+
+void test_upsets() {
+  DctModel model(8, true);
+  int sram, row;
+  model.table_location(0, 0, 5, sram, row);
+  check(sram == 5 && row == 0, "CAL row 5 sits in position 5 row 0");
+  model.table_location(0, 1, 13, sram, row);
+  check(sram == kSramCalB + 5 && row == 1, "CAL row 13 of bank B sits in SRAM 37 row 1");
+
+  Row data{};
+  codec::set_field(data, 8, 9, 128);
+  model.table_row_write(0, 0, 13, data);
+  model.table_location(0, 0, 13, sram, row);
+  model.flip(sram, row, 13);
+  check(!model.row_is_clean(sram, row), "upset row waits for repair");
+  Row out;
+  bool corrected = false;
+  check(model.table_row_data(0, 0, 13, out, corrected) && corrected && out == data, "single upset corrected in line");
+  check(model.clean_codeword(sram, row) == codec::encode(data), "clean codeword for the repair check");
+  model.repair(sram, row);
+  check(model.row_is_clean(sram, row) && model.physical_row(sram, row) == codec::encode(data), "repair");
+
+  model.flip(sram, row, 0);
+  model.flip(sram, row, 27);
+  check(!model.table_row_data(0, 0, 13, out, corrected), "two symbols make the row uncorrectable");
+  Crossing crossing;
+  crossing.raw.assign(16 * 16, 40);
+  bool mem_ue = false;
+  std::vector<Tower> towers = model.calibrate(crossing, 0, mem_ue);
+  int masked = 0;
+  for (const Tower& tower : towers) masked += tower.masked;
+  check(mem_ue && masked == 4, "uncorrectable CAL row masks its four towers");
+}
+
+
+// Configuration scenarios under continuous traffic
+
+struct Bench {
+  DctModel model;
+  uint32_t orbit_len = 16;
+  uint64_t cycle = 0;
+  uint64_t start = 100;
+  std::array<int, kMaxLanes> skew{};
+  uint64_t dead_lanes = 0;
+  std::deque<ExpectedFrame> seen;
+
+  explicit Bench(int core) : model(core, true) {}
+
+  uint32_t tower(uint64_t x, int lane, int t) const {
+    uint64_t h = (x * 0x9E3779B97F4A7C15ull) ^ (uint64_t(lane) << 20) ^ uint64_t(t);
+    h ^= h >> 29;
+    h *= 0xBF58476D1CE4E5B9ull;
+    h ^= h >> 32;
+    return (h % 5 == 0) ? uint32_t(h >> 8) & 0x3FFFFF & ~(0x3u << 20) & 0x7F07F : 0;
+  }
+
+  LaneInputs inputs() const {
+    LaneInputs in;
+    for (int l = 0; l < model.lanes(); ++l) {
+      if ((dead_lanes >> l) & 1u) continue;
+      if (cycle < start + skew[l]) continue;
+      uint64_t offset = cycle - start - skew[l];
+      uint64_t x = offset / 9;
+      uint32_t towers[16];
+      for (int t = 0; t < 16; ++t) towers[t] = tower(x, l, t);
+      in.valid |= uint64_t{1} << l;
+      in.data[l] = lane_frame(l, static_cast<uint32_t>(x % orbit_len), towers)[offset % 9];
+    }
+    return in;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      model.cycle(inputs());
+      ++cycle;
+      // a frame may still gain options until its last word is out
+      while (!model.frames().empty() && model.frames().front().cycle + kFrameWords <= cycle) {
+        seen.push_back(model.frames().front());
+        model.frames().pop_front();
+      }
+    }
+  }
+
+  // run to the next phase 0 plus a few cycles so status reads are settled
+  void settle() { run(9 * 3); }
+
+  ApbResult write(uint16_t addr, uint32_t data) { return model.apb_write(addr, data, 0xF); }
+  ApbResult read(uint16_t addr) { return model.apb_read(addr); }
+  uint32_t status() { return read(DCT_REG_CFG_STATUS).rdata; }
+  uint32_t orbit() { return read(DCT_REG_ORBIT).rdata; }
+
+  void run_until_orbit(uint32_t target) {
+    for (int i = 0; i < 100000 && model.frames().size() < 100000; ++i) {
+      run(9);
+      if (((read(DCT_REG_ORBIT).rdata - target) & 0xFFFFFF) < 0x800000) break;
+    }
+  }
+
+  bool commit(uint32_t crc, uint32_t orbits_ahead) {
+    write(DCT_REG_COMMIT_CRC, crc);
+    write(DCT_REG_COMMIT_ORBIT, (orbit() + orbits_ahead) & 0xFFFFFF);
+    bool ok = !write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT).slverr;
+    model.walk_done();
+    return ok;
+  }
+};
+
+uint32_t header_epoch(const ExpectedFrame& frame) { return (frame.options.front().lane0[0] >> 32) & 0xFF; }
+
+void test_config() {
+  Bench bench(16);
+  for (int l = 0; l < bench.model.lanes(); ++l) bench.skew[l] = l % 3;
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(200);
+  check(bench.model.locked(), "config: locked");
+  int shadow = 1 - bench.model.active_bank();
+
+  // mismatch, past and cancel leave the banks alone
+  bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH, 0x17);
+  uint32_t crc = shadow_crc(bench.model, shadow);
+  check(bench.commit(crc ^ 1, 2), "config: COMMIT with a wrong CRC accepted");
+  bench.settle();
+  check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_MISMATCH, "config: RESULT MISMATCH");
+  check(bench.read(DCT_REG_WALK_CRC).rdata == crc, "config: WALK_CRC holds the walked CRC");
+  check(bench.commit(crc, 0), "config: COMMIT for the current orbit accepted");
+  bench.settle();
+  check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_PAST, "config: RESULT PAST");
+  check(bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_CANCEL).slverr, "config: CANCEL with nothing pending");
+  check(bench.commit(crc, 3), "config: COMMIT accepted");
+  check(bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT | DCT_CFG_CTRL_CANCEL).slverr, "config: two command bits");
+  check(bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH, 0x18).slverr, "config: shadow locked while pending");
+  check(!bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_CANCEL).slverr, "config: CANCEL accepted");
+  bench.settle();
+  check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_CANCELLED && bench.model.active_bank() == 1 - shadow,
+        "config: RESULT CANCELLED, no swap");
+
+  // a good commit, then rollback
+  check(bench.commit(crc, 2), "config: second COMMIT accepted");
+  uint32_t target = (bench.orbit() + 2) & 0xFFFFFF;
+  bench.run_until_orbit(target);
+  bench.settle();
+  check(bench.model.active_bank() == shadow, "config: swapped");
+  uint32_t status = bench.status();
+  check(DCT_CFG_STATUS_RESULT(status) == DCT_RESULT_OK && DCT_CFG_STATUS_EPOCH(status) == 0x17 &&
+            (status & DCT_CFG_STATUS_CONFIGURED),
+        "config: RESULT OK, epoch 0x17, configured");
+  check(bench.write(DCT_REG_PARAM(1 - shadow) + DCT_PAR_EPOCH, 1).slverr, "config: old bank draining");
+  bench.run(9 * 10);
+  check(!(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE), "config: drain over after 9 crossings");
+  check(!bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK).slverr, "config: ROLLBACK accepted");
+  check(bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT).slverr, "config: COMMIT refused while rolling back");
+  bench.run(9 * 20);
+  check(bench.model.active_bank() == 1 - shadow && DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_ROLLBACK,
+        "config: rolled back");
+  bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_HT_THR, 20);
+  check(bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK).slverr, "config: ROLLBACK refused when dirty");
+
+  // the first frame of the new bank is the BC0 crossing of the target orbit
+  bool epochs = true, swap_seen = false;
+  uint32_t previous = 0;
+  for (const ExpectedFrame& frame : bench.seen) {
+    uint32_t epoch = header_epoch(frame);
+    if (epoch != previous) {
+      if (frame.bcn != 0) epochs = false;
+      if (epoch == 0x17) swap_seen = frame.orbit == target;
+    }
+    previous = epoch;
+  }
+  check(epochs && swap_seen, "config: epochs change only at BC0, first at the target orbit");
+
+  // field names in a difference report
+  FrameWords wrong = bench.seen.back().options.front();
+  wrong.lane0[0] ^= uint64_t{1} << 33;
+  wrong.lane0[1] ^= uint64_t{1} << 50;
+  std::string report = DctModel::describe_diff(bench.seen.back(), wrong);
+  check(!bench.seen.back().matches(wrong) && report.find("header EPOCH") != std::string::npos &&
+            report.find("jet 2 ET") != std::string::npos,
+        "config: describe_diff names header EPOCH and jet 2 ET");
+
+  // an upset in flight offers both outcomes, later crossings see MEM_UE
+  int sram, row;
+  bench.model.table_location(0, bench.model.active_bank(), 40, sram, row);
+  bench.run(30);
+  size_t before = bench.seen.size();
+  bench.model.flip(sram, row, 3);
+  bench.model.flip(sram, row, 40);
+  bench.run(9 * 12);
+  int open = 0, flagged = 0;
+  for (size_t i = before; i < bench.seen.size(); ++i) {
+    const ExpectedFrame& frame = bench.seen[i];
+    if (frame.options.size() > 1) ++open;
+    if (frame.options.size() == 1 && ((frame.options.front().lane0[0] >> 1) & 1u)) ++flagged;
+  }
+  check(open >= 1 && open <= 9 && flagged >= 3, "config: upset in flight gives open frames then MEM_UE (open " +
+        std::to_string(open) + ", flagged " + std::to_string(flagged) + ")");
+  check(!bench.read(DCT_WIN_CAL(bench.model.active_bank()) + 32 * 40).slverr == false, "config: table read of a UE row");
+  check(bench.read(DCT_WIN_CAL(bench.model.active_bank()) + 32 * 40).rdata == 0, "config: prdata 0 on UE");
+
+  // resync fails a pending commit and the block locks again
+  bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_BANK | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0));
+  crc = shadow_crc(bench.model, shadow);
+  check(bench.commit(crc, 5), "config: third COMMIT accepted");
+  bench.write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_RESYNC);
+  check(!bench.model.locked() && DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_RESYNC, "config: RESULT RESYNC");
+  size_t frames_before = bench.seen.size();
+  bench.run(9 * 60);
+  check(bench.model.locked(), "config: locked again after resync");
+  bool restart = false;
+  for (size_t i = frames_before; i + 1 < bench.seen.size(); ++i) {
+    if (bench.seen[i + 1].cycle - bench.seen[i].cycle > 9) restart = bench.seen[i + 1].bcn == 2;
+  }
+  check(restart, "config: output restarts at BCN 2 after the relock");
+}
+
+void test_lock() {
+  // a late lane shuts the event out until it is masked or FORCE_LOCK is set
+  Bench bench(8);
+  bench.skew[5] = 7;
+  bench.run(20);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(400);
+  check(!bench.model.locked(), "lock: a lane outside the window blocks the lock");
+  bench.write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_FORCE_LOCK);
+  check(bench.read(DCT_REG_LINK_CTRL).rdata == DCT_LINK_CTRL_FORCE_LOCK, "lock: FORCE_LOCK reads 1 while pending");
+  bench.run(400);
+  check(bench.model.locked() && !((bench.model.lane_aligned() >> 5) & 1u), "lock: FORCE_LOCK locks without lane 5");
+  check(bench.read(DCT_REG_LINK_CTRL).rdata == 0, "lock: FORCE_LOCK used");
+  bool lane5_bad = !bench.seen.empty();
+  for (const ExpectedFrame& frame : bench.seen) lane5_bad = lane5_bad && (frame.options.front().lane1[1] & 0xFFFF) == 0x20;
+  check(lane5_bad, "lock: lane 5 bad in every frame");
+
+  // BC0 on the wrong crossing makes the frame bad
+  Bench masked(8);
+  masked.skew[5] = 7;
+  masked.run(20);
+  masked.write(DCT_REG_ORBIT_LEN, masked.orbit_len);
+  masked.write(DCT_REG_LANE_MASK_LO, 0x20);
+  masked.run(400);
+  check(masked.model.locked(), "lock: masking the late lane lets the block lock");
+}
+
+void test_repair_and_scrub() {
+  Bench bench(8);
+  bench.run(20);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(300);
+  int shadow = 1 - bench.model.active_bank();
+  int sram, row;
+
+  // two symbols hit in a shadow row: writes refused, commit fails with UE
+  bench.model.table_location(1, shadow, 9, sram, row);
+  bench.model.flip(sram, row, 0);
+  bench.model.flip(sram, row, 100);
+  uint16_t address = static_cast<uint16_t>(DCT_WIN_JET(shadow) + 32 * 9);
+  check(bench.write(address, 5).slverr, "repair: write to an uncorrectable row refused");
+  check(bench.commit(0, 2), "repair: COMMIT accepted");
+  bench.settle();
+  check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_UE, "repair: RESULT UE");
+  check(!bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_ROW | DCT_TABLE_CLEAR_JET | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0) | 9).slverr,
+        "repair: ROW_CLEAR accepted");
+  check(!bench.write(address, 0x00000100).slverr && bench.read(address).rdata == 0x100, "repair: row written again");
+  check(bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_ROW | DCT_TABLE_CLEAR_JET | 64).slverr, "repair: row past the JET table");
+
+  // an armed commit and an uncorrectable shadow row close to the target
+  bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH, 0x33);
+  uint32_t crc = shadow_crc(bench.model, shadow);
+  check(bench.commit(crc, 2), "scrub: COMMIT accepted");
+  uint32_t target = (bench.orbit() + 2) & 0xFFFFFF;
+  bench.run(9 * 18);
+  bench.model.table_location(0, shadow, 3, sram, row);
+  bench.model.flip(sram, row, 9 * 4);
+  bench.model.flip(sram, row, 9 * 20);
+  check(bench.model.commit_uncertain(), "scrub: commit outcome left open");
+  bench.run_until_orbit(target);
+  bench.run(9 * 4);
+  int open = 0;
+  for (const ExpectedFrame& frame : bench.model.frames()) open += frame.options.size() > 1;
+  check(open > 0, "scrub: frames after the target carry both outcomes");
+  bench.model.resolve_commit(false);
+  open = 0;
+  bool old_epoch = true;
+  for (const ExpectedFrame& frame : bench.model.frames()) {
+    open += frame.options.size() > 1;
+    old_epoch = old_epoch && header_epoch(frame) == 0;
+  }
+  check(open == 0 && old_epoch && bench.model.active_bank() == 1 - shadow, "scrub: resolved as not swapped");
+  bench.settle();
+  check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_UE, "scrub: RESULT UE after resolution");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const char* dump = nullptr;
+  for (int i = 1; i + 1 < argc; ++i) {
+    if (std::strcmp(argv[i], "--dump") == 0) dump = argv[i + 1];
+  }
+  test_crc();
+  test_codec(dump);
+  test_cordic();
+  test_egamma();
+  test_jets();
+  test_upsets();
+  test_top(16);
+  test_top(8);
+  test_config();
+  test_lock();
+  test_repair_and_scrub();
+  std::printf("model self-test: %d checks, %d failures\n", checks, failures);
+  return failures == 0 ? 0 : 1;
+}
