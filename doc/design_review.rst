@@ -1,0 +1,134 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. Each finding below came with a
+concrete failing case. A second review of the revised plan added the last five
+rows. The "Covered by" column names the test or run that shows the case, and
+says where that test does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 3-bit burst across a single bit makes a shadow row uncorrectable.
+       Every write to it then returns SLVERR and every commit walk fails, so
+       the tables can't be retuned until reset.
+     - high
+     - TABLE_CLEAR writes the all-zero codeword to one shadow row (ROW) or to
+       the whole shadow bank (BANK), after which the row is rewritten.
+     - ``top_ue_repair`` (two-symbol error in a shadow row, commit fails with
+       UE, write returns SLVERR, row clear, rewrite, commit, frames compared)
+   * - ROLLBACK is accepted and a shadow write follows before the BC0, so the
+       bank goes active with changed content under an old epoch.
+     - high
+     - From an accepted ROLLBACK until the swap the shadow is locked and
+       COMMIT returns SLVERR.
+     - ``top_rollback`` (write and COMMIT after ROLLBACK both return SLVERR,
+       frames after the BC0 carry the previous epoch and configuration)
+   * - After a swap, crossings tagged with the old bank still read its JET
+       SRAMs, while APB reads and a new commit walk use the same phases.
+     - high
+     - A bank in use takes no shadow-side access in phases 0 to 7. Writes and
+       clears return SLVERR, reads go to phase 8, the walk waits for the
+       drain to end.
+     - ``top_drain`` (jets in every slot, commit, read the old bank's JET rows
+       at once and commit again, every frame compared)
+   * - Reset in mid-traffic leaves old rows in the SRAMs, and relocked lanes
+       read them under epoch 0.
+     - high
+     - The lanes lock and the timing starts only after both banks are cleared.
+       CONFIGURED stays clear until the first commit.
+     - ``top_reset_traffic`` (reset under traffic, every later frame has
+       CONFIGURED clear and no energy, an APB access in the first cycle
+       after reset)
+   * - A scrub read of a shadow row is still decoding when an APB
+       read-modify-write of the row writes it. The correction then restores
+       the old row and the write is lost.
+     - high
+     - A correction is dropped if its SRAM was written after its read was
+       issued.
+     - Murphi model of the table access protocol (``make model``), and
+       ``mem_core16`` and ``mem_core8`` (writes straddling phase 8 on rows
+       with correctable upsets, read back)
+   * - Only output lane 0 carried the epoch, so lane 1 frames had none.
+     - medium
+     - Both lanes start with the same header word.
+     - ``top_commit_random`` to ``top_commit_random_s5`` (200 commits in five
+       runs of 40, epoch and content of both lanes)
+   * - A captured ring replayed at another BCN fails the BCN and BC0 checks on
+       every lane.
+     - medium
+     - Playback starts at the crossing whose BCN equals the stored BCN of the
+       first played entry.
+     - not built yet (the spy is future work)
+   * - Even CORE 8 is far past 40,000 cells, so a whole-block layout does not
+       fit the flow.
+     - high
+     - Layout runs unit by unit at CORE 8 from one config and SDC, with
+       dct_mem as its slices. make synth times the full design.
+     - ``make synth`` (figures in the README); ``make pnr`` is not built yet
+   * - Software reading back the active JET table takes every phase 8, so no
+       write-back or scrub runs and upsets pile up.
+     - medium
+     - A pending write-back goes first, then scrub reads and APB reads of a
+       bank in use take turns.
+     - ``mem_core16`` and ``mem_core8`` (continuous reads of a bank in use
+       with upsets, every row scrubbed within the bound)
+   * - With the read point at the latest lane of the lock window, lanes that
+       locked at small skews leave no room for a lane that later slips to
+       skew 4.
+     - medium
+     - The read point is the window's first word plus 4.
+     - ``lnk_core16`` and ``top_lane_slip`` (lock with skews 0 to 2, slip one
+       lane to 4, data correct, latency still 72)
+   * - A CAL row holds 27 bits per tower and layer, too few for 10-bit
+       pedestal, gain and threshold.
+     - medium
+     - Pedestal 8 bits, gain 9 bits, threshold 10 bits.
+     - ``top_cal_extremes`` (largest pedestal, gain and threshold against
+       zero, mid-range and saturated inputs)
+   * - The phase counter started only at the first lock, so an APB read of the
+       active bank before lock waited for a phase 8 that never came and
+       blocked the APB port, and scrubbing stood still.
+     - high
+     - The phase counter runs from the end of the bank clear. BCN and orbit
+       wait for lock. At lock the phase is brought into step by holding phase
+       8, and a memory operation starts only in the first cycle of a phase 8.
+     - ``top_read_before_lock`` (active-bank reads and lane status with the
+       links down)
+   * - The first lane to send BC0 fixed the read point, so lanes that trained
+       later at a legal skew on the other side were shut out for good.
+     - high
+     - The first lock needs every unmasked lane inside the chosen window, or
+       FORCE_LOCK. Dead lanes are masked or forced past.
+     - ``lnk_core16`` (one lane sends BC0 an orbit early, no lock until all
+       are in, FORCE_LOCK), ``top_late_lane``
+   * - A permanently stuck cell in an active CAL row refilled the write-back
+       register every crossing. Write-back then took every phase 8, APB reads
+       of that position hung and scrubbing stopped.
+     - high
+     - Write-back never takes two phase 8 slots in a row while a read waits,
+       and a correction of another row replaces a pending correction of the
+       row written back last.
+     - ``mem_core16`` and ``mem_core8`` (stuck cell re-applied every
+       crossing, APB reads complete within the bound, scrubbing continues)
+   * - The number of tower rows in a full turn of phi was not stated, so the
+       sine table could assume the wrong pitch and a model with the same
+       assumption would agree.
+     - medium
+     - The ring has 80 rows of 4.5 degrees. PHI_OFFSET (0 to 79) is the ring
+       row of core row 0, and row g is centred on (g + 0.5) x 4.5 degrees.
+     - ``numpy_sums`` and ``cordic_numpy`` (NumPy, double precision from the
+       stated pitch)
+   * - The 24-bit orbit counter wraps every 25 minutes, and a plain
+       comparison accepts a missed target orbit and swaps 25 minutes later.
+     - medium
+     - A target is in the future when ``(T - O) mod 2^24`` is between 1 and
+       ``2^23 - 1``. ORBIT_PRESET lets a test start near the wrap.
+     - ``top_orbit_wrap`` (orbit preset near the wrap, a missed target fails
+       with PAST, a target across the wrap swaps)

@@ -1,0 +1,586 @@
+// Top-level testbench of dct_top
+
+#include "bench.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+
+#include "Vdct_top.h"
+#include "dct_sram_dpi.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kApbLimit = 20000;
+constexpr int kReportLimit = 6;
+constexpr int kLatency = 72;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%016" PRIx64, value);
+  return text;
+}
+
+}  // namespace
+
+Bench::Bench(const Options& options, int argc, char** argv)
+    : options_(options),
+      context_(new VerilatedContext),
+      core_(TB_CORE),
+      egm_(TB_EGM_EN != 0),
+      model_(TB_CORE, TB_EGM_EN != 0),
+      lanes_(TB_CORE),
+      rng_(options.seed * 0x9E3779B97F4A7C15ull + 1) {
+  context_->commandArgs(argc, argv);
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
+  top_.reset(new Vdct_top(context_.get()));
+
+  // Assertions wake up after the first clock edges of the power-up reset. Before
+  // that the synchronized reset inside the block still holds its random value.
+  context_->assertOn(false);
+
+  // power-up: SRAMs register and fill at the first eval
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->pwrite = 0;
+  top_->paddr = 0;
+  top_->pwdata = 0;
+  top_->pstrb = 0;
+  top_->pprot = 0;
+  top_->lane_valid = 0;
+  top_->eval();
+  in_reset_ = true;
+  model_.reset();
+  model_base_ = cycle_;
+
+  check_lane_driver();
+
+  if (!options.dump.empty()) {
+    dump_ = std::fopen(options.dump.c_str(), "w");
+    if (!dump_) error("cannot open the dump file " + options.dump);
+    else std::fprintf(dump_, "core %d egm %d\n", core_, egm_ ? 1 : 0);
+  }
+}
+
+// The lane frame example of the specification
+void Bench::check_lane_driver() {
+  uint32_t towers[16];
+  for (int t = 0; t < 16; ++t) towers[t] = (10u * t + 1) | (uint32_t(t) << 10) | (uint32_t(t % 4) << 20);
+  auto words = build_lane_frame(7, 0x123, false, towers);
+  const uint64_t example[9] = {0xBC01230700000000ull, 0x0081540102C00001ull, 0x050CC01029C0307Eull,
+                               0x2051C0711E0183D4ull, 0xB1BE0286540916C0ull, 0x88D40D20C03079C0ull,
+                               0x00000000C0F25E03ull, 0x0000000000000000ull, 0x0000000000001F5Cull};
+  for (int w = 0; w < 9; ++w) {
+    if (words[w] != example[w]) error("lane driver frame differs from the example in word " + std::to_string(w));
+  }
+}
+
+Bench::~Bench() {
+  if (dump_) std::fclose(dump_);
+  top_->final();
+}
+
+// Each kind of error is printed a few times and counted
+void Bench::error(const std::string& message) {
+  ++errors_;
+  std::string kind = message.substr(0, message.find_first_of("0123456789:"));
+  if (error_kinds_[kind]++ < kReportLimit) std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+}
+
+void Bench::note(const std::string& message) {
+  std::printf("cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+}
+
+// Clock
+
+void Bench::step() {
+  // lanes
+  dct::LaneInputs inputs = lanes_.drive(cycle_);
+  uint64_t all = lanes_.lanes() == 64 ? ~uint64_t{0} : (uint64_t{1} << lanes_.lanes()) - 1;
+  top_->lane_valid = inputs.valid & all;
+  for (int l = 0; l < lanes_.lanes(); ++l) {
+    top_->lane_data[2 * l] = static_cast<uint32_t>(inputs.data[l]);
+    top_->lane_data[2 * l + 1] = static_cast<uint32_t>(inputs.data[l] >> 32);
+  }
+
+  // APB
+  top_->psel = apb_state_ == ApbState::kSetup || apb_state_ == ApbState::kAccess;
+  top_->penable = apb_state_ == ApbState::kAccess;
+  top_->paddr = apb_addr_;
+  top_->pwrite = apb_write_;
+  top_->pwdata = apb_data_;
+  top_->pstrb = apb_write_ ? apb_strb_ : 0;
+  top_->pprot = static_cast<uint8_t>(rng_() & 7);
+
+  top_->clk = 0;
+  top_->eval();
+
+  // model first, then the APB completion of this edge
+  model_.cycle(inputs);
+  track_lock();
+  if (apb_state_ == ApbState::kAccess && top_->pready) {
+    if (in_reset_) error("pready high during reset");
+    apb_seen_.slverr = top_->pslverr;
+    apb_seen_.rdata = top_->prdata;
+    apb_seen_.cycles = cycle_ - apb_start_;
+    dct::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_, apb_seen_.slverr)
+                                         : model_.apb_read(apb_addr_);
+    if (compare_apb_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "APB %s 0x%04x data 0x%08x: expected slverr %d rdata 0x%08x mask 0x%08x, seen slverr %d rdata 0x%08x",
+                    apb_write_ ? "write" : "read", apb_addr_, apb_data_, expected.slverr, expected.rdata,
+                    expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
+      error(text);
+    }
+    // A register access takes exactly one wait state
+    if (check_register_timing_ && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != 2 && !first_access_)
+      error("register access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
+            " wait states");
+    first_access_ = false;
+    apb_state_ = ApbState::kDone;
+  }
+  sample_outputs();
+
+  top_->clk = 1;
+  context_->timeInc(1);
+  top_->eval();
+  context_->timeInc(1);
+  if (apb_state_ == ApbState::kSetup) apb_state_ = ApbState::kAccess;
+
+  ++cycle_;
+  if (cycle_ == 3) context_->assertOn(true);
+  if (cycle_ % (9 * 64) == 0 && lanes_.running()) {
+    uint64_t newest = cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0;
+    if (newest > 64) lanes_.forget_before(newest - 64);
+  }
+  if (context_->gotFinish() || context_->gotError()) {
+    std::printf("ERROR cycle %" PRIu64 ": simulation stopped by the design (assertion or $finish)\n", cycle_);
+    std::fflush(stdout);
+    std::exit(1);
+  }
+  if (cycle_ >= options_.max_cycles) {
+    std::printf("ERROR cycle %" PRIu64 ": watchdog, the test ran past %" PRIu64 " cycles\n", cycle_,
+                options_.max_cycles);
+    std::fflush(stdout);
+    std::exit(1);
+  }
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) step();
+}
+
+bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  for (uint64_t i = 0; i < limit; ++i) {
+    if (done()) return true;
+    step();
+  }
+  if (done()) return true;
+  error("timed out waiting for " + what);
+  return false;
+}
+
+// Reset
+
+void Bench::assert_reset() {
+  top_->rst_n = 0;
+  top_->eval();
+  in_reset_ = true;
+  model_.reset();
+  model_base_ = cycle_;
+  apb_state_ = ApbState::kIdle;
+  collect_words_ = 0;
+  was_locked_ = false;
+}
+
+void Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
+  top_->rst_n = 1;
+  first_access_ = true;
+  in_reset_ = false;
+  apb_addr_ = addr;
+  apb_write_ = write;
+  apb_data_ = data;
+  apb_strb_ = 0xF;
+  apb_state_ = ApbState::kSetup;
+  apb_start_ = cycle_;
+  uint64_t start = cycle_;
+  run_until([&] { return apb_state_ == ApbState::kDone; }, kApbLimit, "the APB transfer after reset");
+  apb_state_ = ApbState::kIdle;
+  if (options_.verbose) note("first APB transfer after reset took " + std::to_string(cycle_ - start) + " cycles");
+  if (cycle_ - start < 3) error("APB transfer completed during the post-reset bank clear");
+}
+
+void Bench::reset(uint64_t low_cycles) {
+  assert_reset();
+  for (uint64_t i = 0; i < low_cycles; ++i) {
+    step();
+    if (top_->out_valid) error("out_valid high during reset");
+  }
+  release_reset_with_access(DCT_REG_ID, false, 0);
+}
+
+// APB
+
+ApbSeen Bench::apb(uint16_t addr, bool write, uint32_t data, uint8_t strb) {
+  apb_addr_ = addr;
+  apb_write_ = write;
+  apb_data_ = data;
+  apb_strb_ = strb;
+  apb_state_ = ApbState::kSetup;
+  apb_start_ = cycle_;
+  char what[64];
+  std::snprintf(what, sizeof what, "APB %s 0x%04x", write ? "write" : "read", addr);
+  if (!run_until([&] { return apb_state_ == ApbState::kDone; }, kApbLimit, what)) {
+    std::printf("ERROR: APB port hung, stopping\n");
+    std::exit(1);
+  }
+  apb_state_ = ApbState::kIdle;
+  return apb_seen_;
+}
+
+void Bench::expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what) {
+  ApbSeen seen = apb(addr, true, data);
+  if (seen.slverr != slverr) error(what + ": expected slverr " + std::to_string(slverr));
+}
+
+// Lanes
+
+void Bench::start_traffic(uint32_t orbit_len, uint64_t delay) { lanes_.start(cycle_ + delay, orbit_len); }
+
+bool Bench::wait_lock(uint64_t crossings) {
+  return run_until([&] { return model_.locked() && (read(DCT_REG_LINK_STATUS) & DCT_LINK_STATUS_LOCKED); },
+                   9 * crossings, "lock");
+}
+
+// The specification leaves the distance from word 8 at the alignment point to
+// phase 0 open. We find it from the BCN register, which changes at phase 0, and
+// hand it to the model.
+void Bench::measure_phase0() {
+  int found = -1;
+  // the model does not know the offset yet, so these reads are not compared
+  compare_apb_ = false;
+  for (int distance = 0; distance <= 8 && found < 0; ++distance) {
+    uint64_t crossing = (cycle_ - lanes_.base()) / 9 + 2;
+    uint64_t aligned = lanes_.base() + 9 * crossing + earliest_skew_ + 8 + 4;
+    // setup in the cycle before, access in the cycle the value is wanted
+    while (cycle_ + 1 < aligned + distance) step();
+    uint64_t start = cycle_;
+    ApbSeen seen = apb(DCT_REG_BCN, false);
+    int64_t completed = static_cast<int64_t>(start + seen.cycles) - static_cast<int64_t>(aligned);
+    if (options_.verbose)
+      note("BCN read " + std::to_string(seen.rdata) + " completed " + std::to_string(completed) +
+           " cycles after word 8, crossing BCN " + std::to_string(lanes_.bcn(crossing)));
+    if (seen.rdata == lanes_.bcn(crossing)) found = static_cast<int>(completed);
+  }
+  compare_apb_ = true;
+  if (found < 0) {
+    error("BCN register never showed the crossing in calibration");
+    return;
+  }
+  note("phase 0 at " + std::to_string(found) + " cycles after word 8 at the alignment point");
+  model_.set_phase0_offset(found);
+  phase0_measured_ = true;
+}
+
+void Bench::track_lock() {
+  bool locked = model_.locked();
+  if (locked && !was_locked_) {
+    uint64_t aligned = model_.lane_aligned();
+    int earliest = 99;
+    uint64_t crossing = cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0;
+    for (int l = 0; l < lanes_.lanes(); ++l) {
+      if ((aligned >> l) & 1u) earliest = std::min(earliest, lanes_.skew_at(l, crossing));
+    }
+    earliest_skew_ = earliest == 99 ? 0 : earliest;
+  }
+  was_locked_ = locked;
+}
+
+// Output monitor
+
+void Bench::sample_outputs() {
+  uint64_t now = cycle_ - model_base_;
+  auto& frames = model_.frames();
+  while (!frames.empty() && frames.front().cycle + 8 < now) {
+    error("missing output frame BCN " + std::to_string(frames.front().bcn) + " due at model cycle " +
+          std::to_string(frames.front().cycle));
+    frames.pop_front();
+  }
+  bool expect_valid = !frames.empty() && frames.front().cycle <= now;
+
+  bool valid0 = top_->out_valid & 1u;
+  bool valid1 = (top_->out_valid >> 1) & 1u;
+  uint64_t word0 = (uint64_t(top_->out_data[1]) << 32) | top_->out_data[0];
+  uint64_t word1 = (uint64_t(top_->out_data[3]) << 32) | top_->out_data[2];
+
+  // Before the first clock edge the flops still hold their random initial values,
+  // because reset is low from time zero and no falling edge triggers it.
+  if (cycle_ == 0) return;
+
+  if (valid0 != valid1) error("out_valid differs between the output lanes");
+  if (!valid0 && word0) error("out_data lane 0 not zero while out_valid is low: " + hex(word0));
+  if (!valid1 && word1) error("out_data lane 1 not zero while out_valid is low: " + hex(word1));
+  bool valid = valid0 || valid1;
+  if (valid != expect_valid && (collect_words_ == 0 || !valid)) {
+    error(std::string("out_valid ") + (valid ? "high" : "low") + " where the model expects " +
+          (expect_valid ? "a frame" : "none"));
+  }
+
+  if (!valid) {
+    if (collect_words_) error("output frame cut short after " + std::to_string(collect_words_) + " words");
+    collect_words_ = 0;
+    return;
+  }
+  if (collect_words_ == 0) collect_start_ = cycle_;
+  collecting_.lane0[collect_words_] = word0;
+  collecting_.lane1[collect_words_] = word1;
+  if (++collect_words_ == dct::kFrameWords) {
+    check_frame();
+    collect_words_ = 0;
+  }
+}
+
+void Bench::check_frame() {
+  const dct::FrameWords& seen = collecting_;
+
+  // format, from the specification alone
+  for (int lane = 0; lane < 2; ++lane) {
+    const auto& words = lane ? seen.lane1 : seen.lane0;
+    std::string name = "output lane " + std::to_string(lane) + ": ";
+    uint64_t header = words[0];
+    if ((header >> 56) != 0xBC) error(name + "marker not 0xBC in " + hex(header));
+    if ((header >> 52) & 7u) error(name + "header bits 54:52 not zero");
+    if ((header >> 6) & 3u) error(name + "header bits 7:6 not zero");
+    uint32_t bcn = (header >> 40) & 0xFFF;
+    if (((header >> 55) & 1u) != (bcn == 0)) error(name + "BC0 does not match BCN");
+    if (((header >> 5) & 1u) != egm_) error(name + "EGM bit does not match the build");
+    if (words[7]) error(name + "word 7 not zero");
+    if (words[8] >> 16) error(name + "word 8 bits 63:16 not zero");
+    if ((words[8] & 0xFFFF) != crc16_words(words.data(), 8)) error(name + "bad CRC");
+  }
+  if (seen.lane0[0] != seen.lane1[0]) error("the two output lanes carry different headers");
+  if (!egm_) {
+    for (int k = 0; k < 6; ++k) {
+      uint64_t mask = k == 0 ? ~uint64_t{0xFFFFFFFFFull} : ~uint64_t{0};
+      if (seen.lane1[1 + k] & mask) error("e/gamma payload not zero in the build without e/gamma");
+    }
+  }
+
+  // the model
+  auto& frames = model_.frames();
+  uint64_t start = collect_start_ - model_base_;
+  if (frames.empty() || frames.front().cycle != start) {
+    error("output frame at model cycle " + std::to_string(start) + " header " + hex(seen.lane0[0]) +
+          " where the model expects " +
+          (frames.empty() ? std::string("none") : "one at cycle " + std::to_string(frames.front().cycle)));
+    ++mismatched_;
+  } else {
+    const dct::ExpectedFrame& expected = frames.front();
+    if (!expected.matches(seen)) {
+      ++mismatched_;
+      // sort the differences so that one faulty unit does not hide the others
+      bool egm_only = false;
+      for (const auto& option : expected.options) {
+        bool same = option.lane0 == seen.lane0 && option.lane1[0] == seen.lane1[0] &&
+                    ((option.lane1[1] ^ seen.lane1[1]) & 0xFFFFFFFFFull) == 0;
+        egm_only |= same;
+      }
+      error(std::string(egm_only ? "e/gamma payload" : "output frame") + " of BCN " + std::to_string(expected.bcn) +
+            " orbit " + std::to_string(expected.orbit) + " differs from the model:\n" +
+            dct::DctModel::describe_diff(expected, seen));
+    }
+    ++compared_;
+    frames.pop_front();
+  }
+  latency_check(collect_start_, seen.lane0[0]);
+  last_lane_bad_ = seen.lane1[1] & 0xFFFFFFFFFull;
+  if (seen.lane0[0] & 1u) ++seen_configured_;
+  if (seen.lane0[0] & 2u) ++seen_mem_ue_;
+  for (int k = 1; k <= 6; ++k) {
+    if (seen.lane0[k]) {
+      ++seen_energy_;
+      break;
+    }
+  }
+
+  if (dump_) {
+    uint32_t bcn = (seen.lane0[0] >> 40) & 0xFFF;
+    std::fprintf(dump_, "frame %u\n", bcn);
+    int64_t crossing = -1;
+    if (lanes_.running() && collect_start_ >= lanes_.base() + earliest_skew_ + 84) {
+      int64_t estimate = static_cast<int64_t>((collect_start_ - lanes_.base() - earliest_skew_ - 84 + 4) / 9);
+      for (int64_t k = std::max<int64_t>(0, estimate - 3); k <= estimate + 3; ++k) {
+        if (lanes_.base() + 9 * uint64_t(k) + earliest_skew_ + 84 == collect_start_) crossing = k;
+      }
+    }
+    const LaneDriver::Grid* grid = crossing >= 0 ? lanes_.grid_of(static_cast<uint64_t>(crossing)) : nullptr;
+    if (grid) {
+      std::fprintf(dump_, "raw");
+      for (uint32_t tower : *grid) std::fprintf(dump_, " %x", tower);
+      std::fprintf(dump_, "\n");
+    }
+    for (int lane = 0; lane < 2; ++lane) {
+      std::fprintf(dump_, "out%d", lane);
+      for (uint64_t word : lane ? seen.lane1 : seen.lane0) std::fprintf(dump_, " %016" PRIx64, word);
+      std::fprintf(dump_, "\n");
+    }
+  }
+}
+
+// Latency is measured from the lanes' own schedule: the earliest lane of the lock
+// window sends word 8 of crossing k in cycle base + 9k + skew + 8, and the
+// alignment point is 4 cycles later.
+void Bench::latency_check(uint64_t start, uint64_t header) {
+  if (!lanes_.running()) return;
+  uint32_t bcn = (header >> 40) & 0xFFF;
+  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + 4;
+  if (start < reference + kLatency) {
+    error("output frame before its input could have arrived");
+    return;
+  }
+  int64_t estimate = static_cast<int64_t>((start - reference - kLatency) / 9);
+  int best = 1 << 30;
+  for (int64_t k = std::max<int64_t>(0, estimate - 4); k <= estimate + 4; ++k) {
+    if (lanes_.bcn(static_cast<uint64_t>(k)) != bcn) continue;
+    int latency = static_cast<int>(static_cast<int64_t>(start) - static_cast<int64_t>(reference + 9 * k));
+    if (std::abs(latency - kLatency) < std::abs(best - kLatency)) best = latency;
+  }
+  if (best == 1 << 30) {
+    error("output frame BCN " + std::to_string(bcn) + " matches no nearby input crossing");
+    return;
+  }
+  ++latency_frames_;
+  latency_min_ = std::min(latency_min_, best);
+  latency_max_ = std::max(latency_max_, best);
+  if (best != kLatency) error("latency " + std::to_string(best) + " cycles for BCN " + std::to_string(bcn));
+}
+
+// Configuration
+
+void Bench::dump_config(const Config& config) {
+  if (!dump_) return;
+  auto row_words = [&](const char* name, size_t index, const dct::Row& row) {
+    std::fprintf(dump_, "%s %zu", name, index);
+    for (int w = 0; w < 7; ++w) {
+      int lsb = 32 * w;
+      uint64_t value = row[lsb / 64] >> (lsb % 64);
+      std::fprintf(dump_, " %08x", static_cast<uint32_t>(value & (w == 6 ? 0x3FFFFFFFu : 0xFFFFFFFFu)));
+    }
+    std::fprintf(dump_, "\n");
+  };
+  for (size_t r = 0; r < config.cal.size(); ++r) row_words("cal", r, config.cal[r]);
+  for (size_t r = 0; r < config.jet.size(); ++r) row_words("jet", r, config.jet[r]);
+  std::fprintf(dump_, "param");
+  for (int w = 0; w < 9; ++w) std::fprintf(dump_, " %x", config.params.word(w));
+  std::fprintf(dump_, "\n");
+}
+
+void Bench::load_shadow(const Config& config, int apb_rows) {
+  run_until([&] { return !(status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the shadow bank to drain");
+  int bank = shadow_bank();
+  const std::vector<dct::Row>* tables[2] = {&config.cal, &config.jet};
+  for (int table = 0; table < 2; ++table) {
+    const auto& rows = *tables[table];
+    std::vector<int> order(rows.size());
+    for (size_t r = 0; r < rows.size(); ++r) order[r] = static_cast<int>(r);
+    std::shuffle(order.begin(), order.end(), rng_);
+    for (size_t i = 0; i < order.size(); ++i) {
+      int row = order[i];
+      if (static_cast<int>(i) < apb_rows) {
+        uint16_t window = table ? DCT_WIN_JET(bank) : DCT_WIN_CAL(bank);
+        for (int w = 0; w < 7; ++w) {
+          uint64_t value = rows[row][(32 * w) / 64] >> ((32 * w) % 64);
+          uint32_t word = static_cast<uint32_t>(value) & (w == 6 ? 0x3FFFFFFFu : 0xFFFFFFFFu);
+          if (!write(static_cast<uint16_t>(window + DCT_ROW_STRIDE * row + 4 * w), word))
+            error("table write refused, table " + std::to_string(table) + " row " + std::to_string(row));
+        }
+      } else {
+        // bulk rows go in through the test access port, encoded by the model
+        model_.table_row_write(table, bank, row, rows[row]);
+        int sram, index;
+        model_.table_location(table, bank, row, sram, index);
+        dct::Row codeword = model_.physical_row(sram, index);
+        std::vector<uint32_t> words(8);
+        for (int w = 0; w < 8; ++w) words[w] = static_cast<uint32_t>(codeword[w / 2] >> (32 * (w % 2)));
+        if (!dct_sram_write_row(sram, index, words)) error("backdoor write refused by SRAM " + std::to_string(sram));
+      }
+    }
+  }
+  for (int w = 0; w < 9; ++w) {
+    if (!write(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w), config.params.word(w)))
+      error("parameter write refused, word " + std::to_string(w));
+  }
+}
+
+uint32_t Bench::wait_commit_result(uint64_t limit_crossings) {
+  bool walked = false;
+  uint32_t value = 0;
+  uint64_t deadline = cycle_ + 9 * limit_crossings;
+  while (cycle_ < deadline) {
+    value = status();
+    if (!walked && (!(value & DCT_CFG_STATUS_BUSY) || (value & DCT_CFG_STATUS_ARMED))) {
+      model_.walk_done();
+      walked = true;
+    }
+    if (!(value & DCT_CFG_STATUS_BUSY)) return DCT_CFG_STATUS_RESULT(value);
+    run(20);
+  }
+  char text[96];
+  std::snprintf(text, sizeof text, "timed out waiting for the commit to finish, CFG_STATUS 0x%08x", value);
+  error(text);
+  return 0xFF;
+}
+
+uint32_t Bench::commit(int orbits_ahead, bool expect_ok) {
+  int shadow = shadow_bank();
+  bool ue = false;
+  uint32_t crc = model_.walk_crc(shadow, ue);
+  uint32_t orbit_len = lanes_.orbit_len();
+  if (orbits_ahead <= 0) orbits_ahead = 2 + static_cast<int>(120 / orbit_len);
+  write(DCT_REG_COMMIT_CRC, crc);
+  uint32_t orbit = read(DCT_REG_ORBIT);
+  write(DCT_REG_COMMIT_ORBIT, (orbit + orbits_ahead) & 0xFFFFFF);
+  if (!write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT)) {
+    if (expect_ok) error("COMMIT refused");
+    return 0xFF;
+  }
+  uint32_t result = wait_commit_result(static_cast<uint64_t>(orbits_ahead + 4) * orbit_len + 100);
+  if (expect_ok && result != DCT_RESULT_OK) error("commit result " + std::to_string(result) + ", expected OK");
+  return result;
+}
+
+// Upsets
+
+void Bench::flip(int sram, int row, int bit) {
+  if (!dct_sram_flip_bit(sram, row, bit)) error("cannot flip SRAM " + std::to_string(sram));
+  model_.flip(sram, row, bit);
+}
+
+int Bench::sram_bit(int sram, int row, int bit) { return dct_sram_peek_bit(sram, row, bit); }
+
+int Bench::finish() {
+  std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
+  if (latency_frames_)
+    std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
+                latency_max_);
+  if (compared_ == 0) error("no output frame was compared");
+  if (!model_.frames().empty()) {
+    uint64_t now = cycle_ - model_base_;
+    for (const auto& frame : model_.frames()) {
+      if (frame.cycle + 9 <= now) error("expected frame never seen, BCN " + std::to_string(frame.bcn));
+    }
+  }
+  for (const auto& [kind, count] : error_kinds_) std::printf("error count %6d  %s\n", count, kind.c_str());
+  std::printf("%s: %s with %d errors\n", options_.test.c_str(), errors_ ? "FAILED" : "PASSED", errors_);
+  std::fflush(stdout);
+  return errors_ ? 1 : 0;
+}
+
+}  // namespace tb

@@ -1,0 +1,170 @@
+// Top-level testbench of dct_top
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "dct_model.h"
+#include "dct_regs.h"
+#include "lane_driver.h"
+
+class VerilatedContext;
+class Vdct_top;
+
+namespace tb {
+
+struct Options {
+  std::string test;
+  uint64_t seed = 1;
+  int crossings = 0;  // 0 picks the test's own count
+  std::string dump;
+  uint64_t max_cycles = 400000;
+  int phase0 = -1;  // distance from word 8 to phase 0, measured when not given
+  bool verbose = false;
+};
+
+// Tables and parameters as the testbench wrote them
+struct Config {
+  std::vector<dct::Row> cal;  // data rows, 222 bits
+  std::vector<dct::Row> jet;
+  dct::Params params;
+};
+
+struct ApbSeen {
+  bool slverr = false;
+  uint32_t rdata = 0;
+  uint64_t cycles = 0;  // setup to completion
+};
+
+class Bench {
+ public:
+  Bench(const Options& options, int argc, char** argv);
+  ~Bench();
+
+  // clock and time
+  void step();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  void run_crossings(uint64_t crossings) { run(9 * crossings); }
+  uint64_t cycle() const { return cycle_; }
+
+  // reset, with an APB transfer issued in the first cycle after it ends
+  void reset(uint64_t low_cycles = 5);
+  void assert_reset();
+  void release_reset_with_access(uint16_t addr, bool write, uint32_t data);
+
+  // APB, every response compared with the model
+  ApbSeen apb(uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF);
+  bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF) { return !apb(addr, true, data, strb).slverr; }
+  uint32_t read(uint16_t addr) { return apb(addr, false).rdata; }
+  // write and expect the response, counted as an error otherwise
+  void expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what);
+
+  // lanes
+  LaneDriver& lanes() { return lanes_; }
+  void start_traffic(uint32_t orbit_len, uint64_t delay = 20);
+  bool wait_lock(uint64_t crossings = 200);
+  void measure_phase0();
+  // register accesses must then complete in their first access cycle
+  void check_register_timing(bool on) { check_register_timing_ = on; }
+  bool phase0_measured() const { return phase0_measured_; }
+  void set_phase0(int distance) {
+    model_.set_phase0_offset(distance);
+    phase0_measured_ = true;
+  }
+
+  // configuration
+  int shadow_bank() const { return 1 - model_.active_bank(); }
+  void load_shadow(const Config& config, int apb_rows);
+  uint32_t commit(int orbits_ahead = 0, bool expect_ok = true);
+  uint32_t status() { return read(DCT_REG_CFG_STATUS); }
+  uint32_t wait_commit_result(uint64_t limit_crossings);
+
+  // upsets, applied to the design and to the model
+  void flip(int sram, int row, int bit);
+  int sram_bit(int sram, int row, int bit);
+
+  // checking
+  void error(const std::string& message);
+  void note(const std::string& message);
+  int errors() const { return errors_; }
+  uint64_t frames_compared() const { return compared_; }
+  uint64_t last_lane_bad() const { return last_lane_bad_; }
+  // frames seen with CONFIGURED set, and with any jet or sum, since the last clear
+  uint64_t seen_configured() const { return seen_configured_; }
+  uint64_t seen_energy() const { return seen_energy_; }
+  uint64_t seen_mem_ue() const { return seen_mem_ue_; }
+  void clear_seen() { seen_configured_ = seen_energy_ = seen_mem_ue_ = 0; }
+  int finish();
+
+  dct::DctModel& model() { return model_; }
+  std::mt19937_64& rng() { return rng_; }
+  int core() const { return core_; }
+  int grid() const { return core_ + 8; }
+  bool egm() const { return egm_; }
+  const Options& options() const { return options_; }
+  FILE* dump() { return dump_; }
+  void dump_config(const Config& config);
+
+ private:
+  void sample_outputs();
+  void check_frame();
+  void latency_check(uint64_t start, uint64_t header);
+  void track_lock();
+  void check_lane_driver();
+
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vdct_top> top_;
+  int core_;
+  bool egm_;
+  dct::DctModel model_;
+  LaneDriver lanes_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t model_base_ = 0;  // cycle at which the model was reset
+  bool in_reset_ = false;
+  int errors_ = 0;
+  std::map<std::string, int> error_kinds_;
+  FILE* dump_ = nullptr;
+
+  // APB state
+  enum class ApbState { kIdle, kSetup, kAccess, kDone };
+  ApbState apb_state_ = ApbState::kIdle;
+  uint16_t apb_addr_ = 0;
+  bool apb_write_ = false;
+  uint32_t apb_data_ = 0;
+  uint8_t apb_strb_ = 0xF;
+  uint64_t apb_start_ = 0;
+  ApbSeen apb_seen_{};
+
+  // output monitor
+  dct::FrameWords collecting_{};
+  int collect_words_ = 0;
+  uint64_t collect_start_ = 0;
+  uint64_t compared_ = 0;
+  uint64_t mismatched_ = 0;
+  uint64_t last_lane_bad_ = 0;
+  uint64_t seen_configured_ = 0;
+  uint64_t seen_energy_ = 0;
+  uint64_t seen_mem_ue_ = 0;
+  uint64_t latency_frames_ = 0;
+  int latency_min_ = 1 << 30;
+  int latency_max_ = -1;
+
+  // lock reference for the latency measurement
+  bool was_locked_ = false;
+  bool phase0_measured_ = false;
+  bool compare_apb_ = true;
+  bool first_access_ = false;
+  bool check_register_timing_ = false;
+  int earliest_skew_ = 0;
+};
+
+}  // namespace tb
