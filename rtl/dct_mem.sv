@@ -240,25 +240,42 @@ module dct_mem
   assign mem_cfg_scrub_ue = |scrub_ue_bank_s4;
   assign mem_cfg_scrub_ue_bank = &scrub_ue_bank_s4 ? !datapath_bank : scrub_ue_bank_s4[1];
 
-  // Monitor counts, registered
-  dct_mem_counts_t counts_s4;
+  // Monitor counts
+  // The events are registered before the count because the write-back start
+  // in them comes straight from the phase 8 arbiter.
+  dct_mem_event_t [Slices:0] event_s5;
+  logic events_s4;
+  logic events_s5;
+
+  assign events_s4 = |{slice_mem_event_s4, maint_mem_event_s4};
+  assign events_s5 = |event_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_s5 <= '0;
+    end else if (events_s4 || events_s5) begin
+      event_s5 <= {maint_mem_event_s4, slice_mem_event_s4};
+    end
+  end
+
+  dct_mem_counts_t counts_s5;
 
   always_comb begin
-    counts_s4 = '0;
+    counts_s5 = '0;
     for (int slice = 0; slice <= Slices; slice++) begin
       dct_mem_event_t event_bits;
       logic in_bank;
-      event_bits = slice < Slices ? slice_mem_event_s4[slice] : maint_mem_event_s4;
+      event_bits = event_s5[slice];
       for (int bank = 0; bank < BANKS; bank++) begin
         in_bank = event_bits.bank == 1'(bank);
-        counts_s4.cal_corrected[bank] += EVENT_COUNT_W'(in_bank && event_bits.cal_corrected);
-        counts_s4.cal_ue[bank] += EVENT_COUNT_W'(in_bank && event_bits.cal_ue);
-        counts_s4.jet_corrected[bank] += EVENT_COUNT_W'(in_bank && event_bits.jet_corrected);
-        counts_s4.jet_ue[bank] += EVENT_COUNT_W'(in_bank && event_bits.jet_ue);
+        counts_s5.cal_corrected[bank] += EVENT_COUNT_W'(in_bank && event_bits.cal_corrected);
+        counts_s5.cal_ue[bank] += EVENT_COUNT_W'(in_bank && event_bits.cal_ue);
+        counts_s5.jet_corrected[bank] += EVENT_COUNT_W'(in_bank && event_bits.jet_corrected);
+        counts_s5.jet_ue[bank] += EVENT_COUNT_W'(in_bank && event_bits.jet_ue);
       end
-      counts_s4.wb_done += EVENT_COUNT_W'(event_bits.wb_done);
-      counts_s4.wb_dropped += EVENT_COUNT_W'(event_bits.wb_dropped);
-      counts_s4.scrub_ue +=
+      counts_s5.wb_done += EVENT_COUNT_W'(event_bits.wb_done);
+      counts_s5.wb_dropped += EVENT_COUNT_W'(event_bits.wb_dropped);
+      counts_s5.scrub_ue +=
           EVENT_COUNT_W'(event_bits.scrub && (event_bits.cal_ue || event_bits.jet_ue));
     end
   end
@@ -267,7 +284,7 @@ module dct_mem
     if (!rst_n) begin
       mem_mon_event <= '0;
     end else if (mem_all_clear_done) begin
-      mem_mon_event <= counts_s4;
+      mem_mon_event <= counts_s5;
     end
   end
 

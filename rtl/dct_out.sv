@@ -30,10 +30,12 @@ module dct_out
 
   // Cycles after phase 0, which comes two cycles after word 8 at the alignment point.
   // The sorter holds a crossing from jets + 6 and the sums from jets + 15, nine cycles
-  // each, so with the jets at phase 0 + 44 both takes have four cycles of slack either way.
+  // each. The jets come at phase 0 + 41 at CORE 16 and phase 0 + 35 at CORE 8, so
+  // each take sits in the middle of its nine-cycle hold.
   localparam int PHASE0_AFTER_WORD8 = 2;
-  localparam int SRT_TAKE = 54;
-  localparam int SUM_TAKE = 63;
+  localparam int JET_READY = (CORE == 16) ? 41 : 35;
+  localparam int SRT_TAKE = JET_READY + 6 + 4;
+  localparam int SUM_TAKE = JET_READY + 15 + 4;
   localparam int FRAME_LOAD = LATENCY - PHASE0_AFTER_WORD8 - 1;
   localparam int MARKS = FRAME_LOAD;
 

@@ -30,6 +30,7 @@ constexpr int kOpRowClear = 2;
 constexpr int kOpBankClear = 3;
 constexpr int kOpWalk = 4;
 constexpr int kCountWidth = 5;
+constexpr int kDrainCrossings = 9;
 
 long failures = 0;
 long checks = 0;
@@ -86,7 +87,8 @@ struct Request {
 
 class Bench {
  public:
-  explicit Bench(VerilatedContext* context) : context_(context), top_(new Vtb(context)) {}
+  Bench(VerilatedContext* context, const std::string& selected)
+      : context_(context), top_(new Vtb(context)), selected_(selected) {}
   ~Bench() {
     top_->final();
     delete top_;
@@ -100,6 +102,7 @@ class Bench {
 
   VerilatedContext* context_;
   Vtb* top_;
+  std::string selected_;
   RowCode code_;
   std::mt19937 rng_{12345};
   long cycle_ = 0;
@@ -115,6 +118,8 @@ class Bench {
   int hold_left_ = 0;
   bool hold_enable_ = false;
   bool datapath_enable_ = true;
+  bool jet_read_always_ = false;
+  bool swap_pending_ = false;
   int pointer_ = 0;
   int tag_ = 0;
   int drain_left_ = 0;
@@ -147,6 +152,8 @@ class Bench {
   long mon_ue_ = 0;
   long mon_scrub_ue_ = 0;
   long scrub_ue_pulses_[2] = {0, 0};
+
+  long scrub_ue_read_cycle_[2] = {-1, -1};
 
   // ---- geometry helpers
   int sram_id(const RowRef& ref) const {
@@ -261,6 +268,20 @@ class Bench {
   void test_in_use_reads_with_upsets();
   void test_reset_mid_traffic();
   void test_random(long crossings);
+
+  // ---- protocol model counterexamples
+  void wait_phase(int phase) {
+    while (!(running_ && phase_ == phase)) step();
+  }
+  void wait_drain() {
+    while (drain_left_ > 0 || swap_pending_) step();
+  }
+  long await_scrub_read(const RowRef& ref);
+  void test_read_across_swap();
+  void test_walk_back_to_back();
+  void test_writeback_after_write(int jet, int op);
+  void test_writeback_after_rmw();
+  bool run_selected();
 };
 
 void Bench::drive() {
@@ -273,7 +294,7 @@ void Bench::drive() {
   top_->jet_rd_bank = tag_ ? 3 : 0;
   top_->jet_rd_row = 0;
   for (int p = 0; p < 2; p++) {
-    if (data_phase && datapath_enable_ && rng_() % 8 != 0) {
+    if (data_phase && datapath_enable_ && (jet_read_always_ || rng_() % 8 != 0)) {
       top_->jet_rd_en |= 1 << p;
       jet_rows_read_[p] = rng_() % jet_sram_rows_;
     } else {
@@ -369,6 +390,7 @@ void Bench::sample() {
     }
     check(timed, cycle_, "scrub UE not %d cycles after a phase 8 start", kMemReadLatency);
     scrub_ue_pulses_[top_->scrub_ue_bank & 1]++;
+    scrub_ue_read_cycle_[top_->scrub_ue_bank & 1] = cycle_ - kMemReadLatency;
   }
   if (phase8_start) {
     phase8_starts_.push_back(cycle_);
@@ -410,6 +432,11 @@ void Bench::sample() {
 
 void Bench::crossing_start() {
   if (drain_left_ > 0) drain_left_--;
+  if (swap_pending_) {
+    pointer_ = 1 - pointer_;
+    drain_left_ = kDrainCrossings;
+    swap_pending_ = false;
+  }
   tag_ = pointer_;
   // re-apply permanent upsets
   for (const Stuck& s : stuck_) dct_sram_poke_bit(s.sram_id, s.row, s.bit, s.value);
@@ -445,6 +472,7 @@ void Bench::reset(int cycles) {
   in_reset_ = true;
   running_ = false;
   hold_left_ = 0;
+  swap_pending_ = false;
   req_active_ = false;
   inline_expect_.clear();
   phase8_starts_.clear();
@@ -903,6 +931,230 @@ void Bench::test_random(long crossings) {
   check_all_clean("after random traffic");
 }
 
+// ---------------------------------------------------------------- protocol model counterexamples
+
+void Bench::test_read_across_swap() {
+  // The read is presented up to 8 cycles before the decision phase 8, while
+  // its bank is still the shadow. At the swap its in_use bit rises and both
+  // datapath ports read that bank from phase 0, so a read that is still
+  // waiting must move to phase 8.
+  bool hold = hold_enable_;
+  hold_enable_ = false;
+  jet_read_always_ = true;
+  long longest = 0;
+  int reads = 0;
+  for (int jet = 0; jet < 2; jet++) {
+    for (int offset = 0; offset <= 8; offset++) {
+      for (int rollback = 0; rollback < 2; rollback++) {
+        wait_drain();
+        RowRef ref = random_ref(jet, shadow());
+        int word = rng_() % 7;
+
+        // commit: the shadow was edited, rollback: it was not
+        if (!rollback) apb_write(ref, word, rng_(), 0xf);
+
+        wait_phase(8 - offset);
+        swap_pending_ = true;
+        Request done = apb_read(ref, word);
+        check(done.done_cycle - done.start <= 6 * kPhases, cycle_,
+              "read across swap: %s row %d, offset %d took %ld cycles", jet ? "JET" : "CAL", ref.row, offset,
+              done.done_cycle - done.start);
+        longest = std::max(longest, done.done_cycle - done.start);
+        reads++;
+
+        // the row again, once the bank is active
+        while (swap_pending_) step();
+        apb_read(ref, word);
+      }
+    }
+  }
+  wait_drain();
+  jet_read_always_ = false;
+  hold_enable_ = hold;
+  std::printf("read across swap: %d reads, longest %ld cycles\n", reads, longest);
+}
+
+void Bench::test_walk_back_to_back() {
+  // A second walk starts 0 to 8 cycles after the first one's done, from every
+  // phase. One row changes in between, so a read of the first walk that ends
+  // up in the second one changes its CRC.
+  bool hold = hold_enable_;
+  hold_enable_ = false;
+  int walks = 0;
+  for (int round = 0; round < 2; round++) {
+    wait_drain();
+    int bank = shadow();
+    fill_backdoor(bank);
+    for (int gap = 0; gap <= 8; gap++) {
+      wait_phase((5 * gap + round) % kPhases);
+      uint32_t expected = model_crc(bank);
+      Request first = walk(bank, 20000);
+      check(!first.error && !first.walk_ue, cycle_, "first walk: error %d ue %d", first.error, first.walk_ue);
+      check(first.crc == expected, cycle_, "first walk, gap %d: CRC 0x%08x, expected 0x%08x", gap, first.crc,
+            expected);
+
+      RowRef changed = random_ref(rng_() % 2, bank);
+      set_model(changed, random_data());
+      write_raw(changed, clean_[changed.jet][bank][changed.row]);
+      run_cycles(gap);
+
+      expected = model_crc(bank);
+      int phase = phase_;
+      Request second = walk(bank, 20000);
+      check(!second.error && !second.walk_ue, cycle_, "second walk: error %d ue %d", second.error,
+            second.walk_ue);
+      check(second.crc == expected, cycle_, "second walk, gap %d from phase %d: CRC 0x%08x, expected 0x%08x", gap,
+            phase, second.crc, expected);
+      walks += 2;
+    }
+    swap_banks();
+  }
+  hold_enable_ = hold;
+  std::printf("walks back to back: %d walks\n", walks);
+}
+
+// Waits for the next scrub read of an uncorrectable row and returns the
+// cycle in which it was issued. No other row of the bank may be uncorrectable.
+long Bench::await_scrub_read(const RowRef& ref) {
+  int sram_rows = ref.jet ? jet_sram_rows_ : 8;
+  long seen = scrub_ue_read_cycle_[ref.bank];
+  long limit = cycle_ + kPhases * (4L * 2 * sram_rows + 4);
+  while (scrub_ue_read_cycle_[ref.bank] == seen && cycle_ < limit) step();
+  check(scrub_ue_read_cycle_[ref.bank] != seen, cycle_, "%s bank %d row %d: the scrubber never read the row",
+        ref.jet ? "JET" : "CAL", ref.bank, ref.row);
+  return scrub_ue_read_cycle_[ref.bank];
+}
+
+void Bench::test_writeback_after_write(int jet, int op) {
+  // Two scrub reads of the row, made visible by an uncorrectable upset, give
+  // the period of the scrub walk. At the third one the row holds a soft upset
+  // instead, and the write lands in phases 4 to 7 of the next crossing, while
+  // the correction waits in the write-back register.
+  const char* name = op == kOpWrite ? "write" : op == kOpRowClear ? "row clear" : "bank clear";
+  int bank = shadow();
+  int hits = 0;
+  for (int variant = 0; variant < 3; variant++) {
+    bool hit = false;
+    for (int attempt = 0; attempt < 3 && !hit; attempt++) {
+      RowRef ref = random_ref(jet, bank);
+      // a bank clear reaches the first SRAM rows before phase 8
+      if (op == kOpBankClear) {
+        ref.row = jet ? static_cast<int>(rng_() % 2) * jet_sram_rows_ : static_cast<int>(rng_() % pos_);
+      }
+
+      // old data that differs from the cleared row
+      int word = rng_() % 6;
+      apb_write(ref, word, rng_() | 1, 0xf);
+
+      // scrub period of the row
+      inject_uncorrectable(ref);
+      long first = await_scrub_read(ref);
+      long second = await_scrub_read(ref);
+      long period = second - first;
+      long target = second + period;
+      write_raw(ref, clean_[jet][bank][ref.row]);
+      inject_correctable(ref);
+
+      // The write of a read-modify-write follows its read by at least 4
+      // cycles, so it is presented before the scrub read's result exists.
+      Request r;
+      r.op = op;
+      r.ref = ref;
+      r.word = word;
+      r.strb = 0xf;
+      Bits expected{};
+      long present;
+      if (op == kOpWrite) {
+        uint32_t mask = word == 6 ? 0x3fffffffu : 0xffffffffu;
+        r.wdata = model_word(ref, word) ^ ((rng_() | 1) & mask);
+        expected = model_[jet][bank][ref.row];
+        expected[word] = r.wdata;
+        present = target + variant;
+      } else {
+        present = target + kMemReadLatency + (variant == 2 ? 3 : variant);
+      }
+      check(cycle_ < present, cycle_, "%s: scrub period of %ld cycles too short to aim the write", name, period);
+      while (cycle_ < present) step();
+
+      // watch the row for the cycle in which the write lands
+      Bits clean = code_.encode(expected);
+      start_request(r);
+      long landed = -1;
+      long limit = cycle_ + 2000;
+      while (req_active_ && cycle_ < limit) {
+        long issue = cycle_;
+        step();
+        Bits now = raw(ref);
+        for (int b = 252; b < 256; b++) mem_model::set_bit(now, b, 0);
+        if (landed < 0 && now == clean) landed = issue;
+      }
+      check(!req_active_, cycle_, "%s: no response", name);
+      check(!req_.error, cycle_, "%s of %s row %d returned an error", name, jet ? "JET" : "CAL", ref.row);
+      req_active_ = false;
+
+      if (op == kOpBankClear) {
+        for (int t = 0; t < 2; t++)
+          for (int row = 0; row < rows(t); row++) set_model({t, bank, row}, Bits{});
+      } else {
+        set_model(ref, expected);
+      }
+
+      // past the phase 8 in which a kept correction would be written back
+      run_crossings(3);
+      check_raw(ref, name);
+      apb_read(ref, word);
+      if (op == kOpBankClear) check_all_clean("bank clear after a scrub correction");
+
+      // The next scrub read of the row keeps the period, so the target phase 8
+      // did read it and no write-back took a slot since.
+      inject_uncorrectable(ref);
+      long next = await_scrub_read(ref);
+      write_raw(ref, clean_[jet][bank][ref.row]);
+      hit = landed > target + kMemReadLatency && landed < target + kPhases && next == target + period;
+    }
+    check(hit, cycle_, "%s %s, variant %d: the write never landed between a scrub correction and phase 8", name,
+          jet ? "JET" : "CAL", variant);
+    if (hit) hits++;
+  }
+
+  uint32_t expected_crc = model_crc(bank);
+  Request done = walk(bank, 20000);
+  check(!done.error && done.crc == expected_crc, cycle_, "walk after %s: CRC 0x%08x, expected 0x%08x", name,
+        done.crc, expected_crc);
+  std::printf("write-back after %s, %s: %d of 3 timings hit the window\n", name, jet ? "JET" : "CAL", hits);
+}
+
+void Bench::test_writeback_after_rmw() {
+  bool hold = hold_enable_;
+  hold_enable_ = false;
+  wait_drain();
+  fill_backdoor(shadow());
+  for (int jet = 0; jet < 2; jet++) {
+    for (int op : {kOpWrite, kOpRowClear, kOpBankClear}) test_writeback_after_write(jet, op);
+  }
+  hold_enable_ = hold;
+}
+
+bool Bench::run_selected() {
+  reset(5);
+  while (!running_) step();
+  run_crossings(2);
+  if (selected_ == "mem_read_across_swap") {
+    fill_backdoor(shadow());
+    test_read_across_swap();
+  } else if (selected_ == "mem_cancel_recommit") {
+    test_walk_back_to_back();
+  } else if (selected_ == "mem_writeback_after_rmw") {
+    test_writeback_after_rmw();
+  } else {
+    std::printf("unknown test %s\n", selected_.c_str());
+    return false;
+  }
+  run_crossings(4);
+  check_all_clean(selected_.c_str());
+  return true;
+}
+
 void Bench::run_all() {
   // rst_n falls after time 0, so the asynchronous reset acts at once.
   top_->clk = 0;
@@ -933,6 +1185,12 @@ void Bench::run_all() {
   check((check_value ^ 0xffffffffu) == 0xCBF43926u, 0, "CRC-32 check value");
 
   hold_enable_ = true;
+  if (!selected_.empty()) {
+    if (!run_selected()) check(false, cycle_, "no test named %s", selected_.c_str());
+    std::printf("in-line reads checked: %ld (%ld corrected, %ld uncorrectable)\n", inline_checked_,
+                inline_corrected_, inline_ue_);
+    return;
+  }
   test_reset_and_first_request();
   test_apb_rmw();
   test_inline_upsets();
@@ -964,7 +1222,9 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->randReset(2);
   {
-    Bench bench(context.get());
+    const char* plusarg = context->commandArgsPlusMatch("test=");
+    std::string selected = plusarg[0] ? std::string(plusarg).substr(std::strlen("+test=")) : "";
+    Bench bench(context.get(), selected);
     bench.run_all();
   }
   bool pass = failures == 0 && checks > 0;
