@@ -96,7 +96,7 @@ test:
 
 # Formal proofs
 .PHONY: formal
-formal: formal-codec
+formal: formal-codec formal-swap formal-align
 
 # Protocol model, outside CI
 RUMUR ?= rumur

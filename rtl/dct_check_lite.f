@@ -1,6 +1,8 @@
 rtl/check/dct_cal_chk.sv
 rtl/check/dct_cfg_chk.sv
+rtl/check/dct_cfg_swap_chk.sv
 rtl/check/dct_jet_chk.sv
+rtl/check/dct_lnk_align_chk.sv
 rtl/check/dct_lnk_chk.sv
 rtl/check/dct_mem_chk.sv
 rtl/check/dct_mem_maint_chk.sv

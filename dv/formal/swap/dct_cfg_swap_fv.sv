@@ -1,0 +1,203 @@
+// Formal harness of the bank pointer, commit and drain
+module dct_cfg_swap_fv
+  import dct_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input dct_timing_t                    lnk_all_timing,
+    input logic                           lnk_cfg_locked,
+    input logic                           apb_swap_commit,
+    input logic                           apb_swap_cancel,
+    input logic                           apb_swap_rollback,
+    input logic                           apb_swap_shadow_written,
+    input logic        [            31:0] apb_swap_commit_crc,
+    input logic        [     ORBIT_W-1:0] apb_swap_commit_orbit,
+    input dct_params_t [             1:0] apb_swap_params,
+    input logic                           apb_swap_walk_granted,
+    input dct_walk_rsp_t                  mem_cfg_walk,
+    input logic                           mem_cfg_scrub_ue,
+    input logic                           mem_cfg_scrub_ue_bank,
+    input logic                           apb_swap_shadow_read_ue
+);
+
+  localparam int COUNT_W = $clog2(DRAIN_XINGS + 1);
+  localparam logic [ORBIT_W-1:0] FUTURE_LIMIT = ORBIT_W'((1 << (ORBIT_W - 1)) - 1);
+
+  logic             swap_apb_walk_request;
+  logic             swap_all_active_bank;
+  logic             swap_cal_bank;
+  logic [      1:0] swap_out_configured;
+  logic             swap_apb_shadow_in_use;
+  logic             swap_apb_commit_pending;
+  logic             swap_apb_armed;
+  logic             swap_apb_rollback_pending;
+  logic             swap_apb_dirty;
+  logic             swap_apb_swapped;
+  dct_result_e      swap_apb_result;
+  logic [     31:0] swap_apb_walk_crc;
+
+  dct_cfg_swap u_swap (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lnk_all_timing           (lnk_all_timing),
+      .lnk_cfg_locked           (lnk_cfg_locked),
+      .apb_swap_commit          (apb_swap_commit),
+      .apb_swap_cancel          (apb_swap_cancel),
+      .apb_swap_rollback        (apb_swap_rollback),
+      .apb_swap_shadow_written  (apb_swap_shadow_written),
+      .apb_swap_commit_crc      (apb_swap_commit_crc),
+      .apb_swap_commit_orbit    (apb_swap_commit_orbit),
+      .apb_swap_params          (apb_swap_params),
+      .swap_apb_walk_request    (swap_apb_walk_request),
+      .apb_swap_walk_granted    (apb_swap_walk_granted),
+      .mem_cfg_walk             (mem_cfg_walk),
+      .mem_cfg_scrub_ue         (mem_cfg_scrub_ue),
+      .mem_cfg_scrub_ue_bank    (mem_cfg_scrub_ue_bank),
+      .apb_swap_shadow_read_ue  (apb_swap_shadow_read_ue),
+      .swap_all_active_bank     (swap_all_active_bank),
+      .swap_cal_bank            (swap_cal_bank),
+      .swap_out_configured      (swap_out_configured),
+      .swap_apb_shadow_in_use   (swap_apb_shadow_in_use),
+      .swap_apb_commit_pending  (swap_apb_commit_pending),
+      .swap_apb_armed           (swap_apb_armed),
+      .swap_apb_rollback_pending(swap_apb_rollback_pending),
+      .swap_apb_dirty           (swap_apb_dirty),
+      .swap_apb_swapped         (swap_apb_swapped),
+      .swap_apb_result          (swap_apb_result),
+      .swap_apb_walk_crc        (swap_apb_walk_crc)
+  );
+
+  // Start in reset
+  logic fv_started = 1'b0;
+  always_ff @(posedge clk) fv_started <= 1'b1;
+  always_comb if (!fv_started) assume (!rst_n);
+
+  // Phase counter: 0 to 8 in steps, and only phase 8 may hold
+  logic [PHASE_W-1:0] fv_phase_q;
+
+  always_ff @(posedge clk) fv_phase_q <= lnk_all_timing.phase;
+
+  always_comb begin
+    assume (lnk_all_timing.phase <= MAINT_PHASE);
+    if (fv_started) begin
+      if (fv_phase_q == MAINT_PHASE) begin
+        assume (lnk_all_timing.phase == MAINT_PHASE || lnk_all_timing.phase == '0);
+      end else begin
+        assume (lnk_all_timing.phase == fv_phase_q + 1'b1);
+      end
+    end
+  end
+
+  // Walk port: one walk at a time, done only for a granted walk
+  logic fv_walk_busy_q;
+  logic fv_walk_ue_q;
+
+  always_comb begin
+    if (apb_swap_walk_granted) assume (swap_apb_walk_request && !fv_walk_busy_q);
+    if (mem_cfg_walk.done) assume (fv_walk_busy_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_walk_busy_q <= 1'b0;
+      fv_walk_ue_q   <= 1'b0;
+    end else if (mem_cfg_walk.done) begin
+      fv_walk_busy_q <= 1'b0;
+      fv_walk_ue_q   <= mem_cfg_walk.ue;
+    end else if (apb_swap_walk_granted) begin
+      fv_walk_busy_q <= 1'b1;
+    end
+  end
+
+  // Expected swap point
+  logic fv_phase0_bc0;
+  logic fv_flip;
+
+  assign fv_phase0_bc0 = lnk_all_timing.running && (lnk_all_timing.phase == '0) &&
+      (lnk_all_timing.bcn == '0);
+  assign fv_flip = fv_phase0_bc0 && ((swap_apb_armed &&
+      (lnk_all_timing.orbit == apb_swap_commit_orbit)) || swap_apb_rollback_pending);
+
+  // History of the previous cycle, valid once a cycle out of reset has passed
+  logic                 fv_history_q;
+  logic                 fv_flip_q;
+  logic                 fv_active_bank_q;
+  logic                 fv_armed_q;
+  logic [         31:0] fv_commit_crc_q;
+  logic [  ORBIT_W-1:0] fv_orbit_ahead_q;
+  logic                 fv_flipped_q;
+  logic [  COUNT_W-1:0] fv_phase0_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_history_q     <= 1'b0;
+      fv_flip_q        <= 1'b0;
+      fv_active_bank_q <= 1'b0;
+      fv_armed_q       <= 1'b0;
+      fv_commit_crc_q  <= '0;
+      fv_orbit_ahead_q <= '0;
+    end else begin
+      fv_history_q     <= 1'b1;
+      fv_flip_q        <= fv_flip;
+      fv_active_bank_q <= swap_all_active_bank;
+      fv_armed_q       <= swap_apb_armed;
+      fv_commit_crc_q  <= apb_swap_commit_crc;
+      fv_orbit_ahead_q <= apb_swap_commit_orbit - lnk_all_timing.orbit;
+    end
+  end
+
+  // Phase 0s since the last swap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_flipped_q      <= 1'b0;
+      fv_phase0_count_q <= '0;
+    end else if (fv_flip) begin
+      fv_flipped_q      <= 1'b1;
+      fv_phase0_count_q <= '0;
+    end else if ((lnk_all_timing.phase == '0) && (fv_phase0_count_q != COUNT_W'(DRAIN_XINGS))) begin
+      fv_phase0_count_q <= fv_phase0_count_q + 1'b1;
+    end
+  end
+
+  // Pointer moves exactly at an armed BC0
+  always_comb begin
+    if (rst_n && fv_history_q) begin
+      assert ((swap_all_active_bank != fv_active_bank_q) == fv_flip_q);
+    end
+  end
+
+  // Calibration takes the new bank from the swap crossing on
+  always_comb begin
+    if (rst_n) begin
+      assert (swap_cal_bank == (swap_all_active_bank ^ fv_flip));
+    end
+  end
+
+  // Old bank in use for DRAIN_XINGS phase 0s after the swap
+  always_comb begin
+    if (rst_n) begin
+      assert (swap_apb_shadow_in_use ==
+          (fv_flipped_q && (fv_phase0_count_q != COUNT_W'(DRAIN_XINGS))));
+    end
+  end
+
+  // Arming needs a clean walk, a matching CRC and a target ahead
+  always_comb begin
+    if (rst_n && fv_history_q && swap_apb_armed && !fv_armed_q) begin
+      assert (!fv_walk_ue_q);
+      assert (swap_apb_walk_crc == fv_commit_crc_q);
+      assert (fv_orbit_ahead_q != '0 && fv_orbit_ahead_q <= FUTURE_LIMIT);
+    end
+  end
+
+  // Both kinds of swap and a full drain are reachable
+  always_comb begin
+    if (rst_n && fv_history_q) begin
+      cover (fv_flip_q && fv_armed_q);
+      cover (fv_flip_q && !fv_armed_q);
+      cover (fv_flipped_q && (fv_phase0_count_q == COUNT_W'(DRAIN_XINGS - 1)) &&
+             (lnk_all_timing.phase == '0));
+    end
+  end
+
+endmodule
