@@ -10,11 +10,11 @@
 module dct_cfg
   import dct_pkg::*;
 #(
-    parameter int CORE = 16,
-    parameter bit EGM_EN = 1'b1,
-    parameter bit SPY_EN = 1'b0,
-    localparam int GRID = CORE + 2 * HALO,
-    localparam int LANES = GRID * GRID / 16
+    parameter  int CORE   = 16,
+    parameter  bit EGM_EN = 1'b1,
+    parameter  bit SPY_EN = 1'b0,
+    localparam int GRID   = CORE + 2 * HALO,
+    localparam int LANES  = GRID * GRID / 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -172,7 +172,7 @@ module dct_cfg
     if (paddr[1:0] == 2'b00) begin
       if (paddr >= WIN_CAL_A) begin
         target_bank = (paddr >= WIN_CAL_B);
-        table_jet = paddr[13];
+        table_jet   = paddr[13];
         if ((paddr < 16'hC000) && (table_word < 3'(APB_WORDS_PER_ROW))) begin
           if (table_jet) begin
             if ({1'b0, paddr[12:5]} < 9'(JET_ROWS)) begin
@@ -209,8 +209,7 @@ module dct_cfg
   end
 
   // Parameter word view
-  function automatic logic [31:0] param_read(input dct_params_t params,
-                                             input logic [3:0] index);
+  function automatic logic [31:0] param_read(input dct_params_t params, input logic [3:0] index);
     logic [31:0] value;
     value = '0;
     unique case (index)
@@ -310,8 +309,7 @@ module dct_cfg
   assign bank_writable = (target_bank != active_bank) && !shadow_in_use && !shadow_locked;
   assign commit_ok = !commit_pending && !rollback_pending && lnk_cfg_locked;
   assign cancel_ok = commit_pending || rollback_pending;
-  assign rollback_ok = swapped && !dirty && !commit_pending && !rollback_pending &&
-      lnk_cfg_locked;
+  assign rollback_ok = swapped && !dirty && !commit_pending && !rollback_pending && lnk_cfg_locked;
   assign clear_row = write_bits[16];
   assign clear_bank = write_bits[17];
   assign clear_ok = (clear_row != clear_bank) && (write_bits[13] != active_bank) &&
@@ -333,10 +331,10 @@ module dct_cfg
       end
       TARGET_CFG_CTRL: begin
         unique case (write_bits[2:0])
-          3'b001: write_error = !commit_ok;
-          3'b010: write_error = !cancel_ok;
-          3'b100: write_error = !rollback_ok;
-          3'b000: write_error = 1'b0;
+          3'b001:  write_error = !commit_ok;
+          3'b010:  write_error = !cancel_ok;
+          3'b100:  write_error = !rollback_ok;
+          3'b000:  write_error = 1'b0;
           default: write_error = 1'b1;
         endcase
       end
@@ -401,9 +399,9 @@ module dct_cfg
     end
   end
 
-  assign pready = apb_ready_q;
+  assign pready  = apb_ready_q;
   assign pslverr = apb_ready_q && apb_error_q;
-  assign prdata = apb_ready_q ? apb_rdata_q : '0;
+  assign prdata  = apb_ready_q ? apb_rdata_q : '0;
 
   // Table request port
   logic apb_table_pending_q;

@@ -144,7 +144,7 @@ module dct_cfg_swap
       walk_issued_q <= 1'b0;
     end else if (commit_abort || commit_flip) begin
       commit_state_q <= COMMIT_IDLE;
-      walk_issued_q <= 1'b0;
+      walk_issued_q  <= 1'b0;
     end else begin
       unique case (commit_state_q)
         COMMIT_IDLE: begin

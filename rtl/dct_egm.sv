@@ -105,10 +105,10 @@ module dct_egm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_active_s0 <= 1'b0;
-      step_index_s0 <= '0;
+      step_index_s0  <= '0;
     end else if (step_start) begin
       step_active_s0 <= 1'b1;
-      step_index_s0 <= '0;
+      step_index_s0  <= '0;
     end else if (step_active_s0) begin
       step_index_s0 <= step_index_s0 + 3'd1;
       if (step_index_s0 == 3'(STEPS - 1)) begin
@@ -163,12 +163,12 @@ module dct_egm
     if (!rst_n) begin
       step_valid_s1 <= 1'b0;
       step_index_s1 <= '0;
-      step_tag_s1 <= 1'b0;
+      step_tag_s1   <= 1'b0;
     end else begin
       step_valid_s1 <= step_active_s0;
       if (step_active_s0) begin
         step_index_s1 <= step_index_s0;
-        step_tag_s1 <= step_tag_s0;
+        step_tag_s1   <= step_tag_s0;
       end
     end
   end
@@ -176,7 +176,7 @@ module dct_egm
   always_ff @(posedge clk) begin
     if (step_active_s0) begin
       for (int row = 0; row < ROWS_PER_STEP; row++) begin
-        for (int eta = 2; eta < GRID - 2; eta++) begin
+        for (int eta = 0; eta < GRID; eta++) begin
           column_s1[row][eta].ecal3 <= V3_W'(window_s0[row+1][eta].ecal) +
               V3_W'(window_s0[row+2][eta].ecal) + V3_W'(window_s0[row+3][eta].ecal);
           column_s1[row][eta].hcal3 <= V3_W'(window_s0[row+1][eta].hcal) +
@@ -201,10 +201,9 @@ module dct_egm
   end
 
   // The seed beats the rows above and its right neighbour strictly, the rest or equal
-  function automatic logic seed_test(input store_tower_t [2:0] below,
-                                     input store_tower_t [2:0] centre,
-                                     input store_tower_t [2:0] above,
-                                     input logic [LAYER_ET_W-1:0] threshold);
+  function automatic logic seed_test(
+      input store_tower_t [2:0] below, input store_tower_t [2:0] centre,
+      input store_tower_t [2:0] above, input logic [LAYER_ET_W-1:0] threshold);
     logic [LAYER_ET_W-1:0] seed_et;
     logic pass;
     seed_et = centre[1].ecal;
@@ -226,12 +225,12 @@ module dct_egm
     if (!rst_n) begin
       step_valid_s2 <= 1'b0;
       step_index_s2 <= '0;
-      step_tag_s2 <= 1'b0;
+      step_tag_s2   <= 1'b0;
     end else begin
       step_valid_s2 <= step_valid_s1;
       if (step_valid_s1) begin
         step_index_s2 <= step_index_s1;
-        step_tag_s2 <= step_tag_s1;
+        step_tag_s2   <= step_tag_s1;
       end
     end
   end
@@ -258,8 +257,7 @@ module dct_egm
         EG_ET_W'(columns[3].ecal3);
     result.hcal3x3 = EG_ET_W'(columns[1].hcal3) + EG_ET_W'(columns[2].hcal3) +
         EG_ET_W'(columns[3].hcal3);
-    total3x3 = T25_W'(columns[1].total3) + T25_W'(columns[2].total3) +
-        T25_W'(columns[3].total3);
+    total3x3 = T25_W'(columns[1].total3) + T25_W'(columns[2].total3) + T25_W'(columns[3].total3);
     total5x5 = T25_W'(columns[0].total5) + T25_W'(columns[1].total5) +
         T25_W'(columns[2].total5) + T25_W'(columns[3].total5) + T25_W'(columns[4].total5);
     result.ring = EG_RING_W'(total5x5 - total3x3);
@@ -273,7 +271,7 @@ module dct_egm
   logic [RATIO_W-1:0] he_ratio_s2;
   logic [RATIO_W-1:0] iso_ratio_s2;
 
-  assign he_ratio_s2 = cfg_all_params[step_tag_s2].eg_he_ratio;
+  assign he_ratio_s2  = cfg_all_params[step_tag_s2].eg_he_ratio;
   assign iso_ratio_s2 = cfg_all_params[step_tag_s2].eg_iso_ratio;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,21 +290,16 @@ module dct_egm
     if (step_valid_s2) begin
       for (int row = 0; row < ROWS_PER_STEP; row++) begin
         for (int core_eta = 0; core_eta < CORE; core_eta++) begin
-          cand_s3[row][core_eta] <= candidate(
-              window_s2[row][core_eta],
-              he_ratio_s2,
-              iso_ratio_s2,
-              4'(core_eta)
-          );
+          cand_s3[row][core_eta] <=
+              candidate(window_s2[row][core_eta], he_ratio_s2, iso_ratio_s2, 4'(core_eta));
         end
       end
     end
   end
 
-  function automatic dct_eg_cand_t candidate(input window_sum_t sums,
-                                             input logic [RATIO_W-1:0] he_ratio,
-                                             input logic [RATIO_W-1:0] iso_ratio,
-                                             input logic [3:0] core_eta);
+  function automatic dct_eg_cand_t candidate(
+      input window_sum_t sums, input logic [RATIO_W-1:0] he_ratio,
+      input logic [RATIO_W-1:0] iso_ratio, input logic [3:0] core_eta);
     dct_eg_cand_t result;
     logic [RATIO_PRODUCT_W-1:0] hcal_scaled;
     logic [RATIO_PRODUCT_W-1:0] ring_scaled;
@@ -331,7 +324,7 @@ module dct_egm
   logic first_step_s3;
 
   assign first_step_s3 = step_valid_s3 && (step_index_s3 == '0);
-  assign last_step_s3 = step_valid_s3 && (step_index_s3 == 3'(STEPS - 1));
+  assign last_step_s3  = step_valid_s3 && (step_index_s3 == 3'(STEPS - 1));
 
   always_ff @(posedge clk) begin
     if (step_valid_s3) begin
@@ -390,6 +383,6 @@ module dct_egm
 
   assign egm_srt_valid = output_valid_q;
   assign egm_srt_cands = output_valid_q ? slots_q : output_cands_q;
-  assign egm_srt_xing = output_xing_q;
+  assign egm_srt_xing  = output_xing_q;
 
 endmodule

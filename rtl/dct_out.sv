@@ -36,8 +36,20 @@ module dct_out
   localparam int JET_READY = (CORE == 16) ? 41 : 35;
   localparam int SRT_TAKE = JET_READY + 6 + 4;
   localparam int SUM_TAKE = JET_READY + 15 + 4;
+
+  // The assembled results are copied once more so that they are held until the
+  // frame load even when the sums come early, as they do at CORE 8
+  localparam int COPY_TAKE = 61;
+
   localparam int FRAME_LOAD = LATENCY - PHASE0_AFTER_WORD8 - 1;
   localparam int MARKS = FRAME_LOAD;
+
+  // Each take reads the previous register in the cycle it is reloaded at the latest
+  if ((SRT_TAKE + WORDS_PER_XING < SUM_TAKE) || (COPY_TAKE < SUM_TAKE) ||
+      (COPY_TAKE > SUM_TAKE + WORDS_PER_XING) ||
+      (COPY_TAKE + WORDS_PER_XING < FRAME_LOAD)) begin : g_take_error
+    $error("dct_out: result take points do not chain within one crossing");
+  end
 
   localparam int PAYLOAD_WORDS = 6;
   localparam int PAYLOAD_W = PAYLOAD_WORDS * LANE_WORD_W;
@@ -104,10 +116,12 @@ module dct_out
 
   logic srt_take;
   logic sum_take;
+  logic copy_take;
   logic frame_load;
 
   assign srt_take   = out_out_mark[SRT_TAKE-1];
   assign sum_take   = out_out_mark[SUM_TAKE-1];
+  assign copy_take  = out_out_mark[COPY_TAKE-1];
   assign frame_load = out_out_mark[FRAME_LOAD-1];
 
   // Crossing records in flight, at most eight at nine cycles apart
@@ -155,6 +169,7 @@ module dct_out
   dct_jet_t     [TOP_N-1:0] out_out_jets;
   dct_eg_cand_t [TOP_N-1:0] out_out_cands;
   dct_xing_t                out_out_srt_xing;
+  results_t                 out_out_taken;
   results_t                 out_out_results;
   results_t                 results;
 
@@ -176,7 +191,13 @@ module dct_out
 
   always_ff @(posedge clk) begin
     if (sum_take) begin
-      out_out_results <= results;
+      out_out_taken <= results;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_take) begin
+      out_out_results <= out_out_taken;
     end
   end
 

@@ -10,11 +10,11 @@ module dct_top
   import dct_lnk_pkg::dct_lnk_err_t;
   import dct_mem_pkg::dct_mem_counts_t;
 #(
-    parameter int CORE = 16,
-    parameter bit EGM_EN = 1'b1,
-    parameter bit SPY_EN = 1'b1,
-    localparam int GRID = CORE + 2 * HALO,
-    localparam int LANES = GRID * GRID / 16
+    parameter  int CORE   = 16,
+    parameter  bit EGM_EN = 1'b1,
+    parameter  bit SPY_EN = 1'b1,
+    localparam int GRID   = CORE + 2 * HALO,
+    localparam int LANES  = GRID * GRID / 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -176,7 +176,7 @@ module dct_top
   end else begin : g_no_egm
     assign egm_srt_cands = '0;
     assign egm_srt_valid = 1'b0;
-    assign egm_srt_xing = '0;
+    assign egm_srt_xing  = '0;
   end
 
   dct_jet #(
@@ -216,7 +216,7 @@ module dct_top
   );
 
   dct_srt #(
-      .CORE(CORE),
+      .CORE  (CORE),
       .EGM_EN(EGM_EN)
   ) u_srt (
       .clk(clk),
@@ -234,7 +234,7 @@ module dct_top
   );
 
   dct_out #(
-      .CORE(CORE),
+      .CORE  (CORE),
       .EGM_EN(EGM_EN)
   ) u_out (
       .clk(clk),
@@ -273,7 +273,7 @@ module dct_top
   );
 
   dct_cfg #(
-      .CORE(CORE),
+      .CORE  (CORE),
       .EGM_EN(EGM_EN),
       .SPY_EN(SPY_EN && SPY_BUILT)
   ) u_cfg (

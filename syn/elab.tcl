@@ -15,10 +15,14 @@ yosys proc
 flatten
 check -assert -nolatches
 
-# read_slang turns a nested if or case into a mux with an x on a branch that
-# can never be taken. opt_muxtree removes those branches, so an x that is left
-# reaches real logic.
+# read_slang turns a nested if, a unique case or an indexed write into a mux
+# with an x on a branch or bit that is never selected. opt_muxtree removes the
+# unreachable branches and opt_expr -mux_undef takes the other input where a
+# mux input is x, as synthesis would, so an x that is left reaches real logic.
+# A variable that nothing drives still shows, because it reaches more than
+# muxes, and Verilator's UNDRIVEN in make lint reports it as well.
 opt_muxtree
+opt_expr -mux_undef
 opt_clean
 
 # Undriven variables
@@ -42,7 +46,10 @@ while {[gets $handle line] >= 0} {
   if {[regexp {^connect } $line]} {
     lappend connections $line
     set memory_clock [expr {[regexp {^cell \$mem} $block] && [regexp {^connect \\CLK } $line]}]
-    if {!$memory_clock && [regexp {\m[0-9]+'[01xz]*x[01xz]*\M} $line]} {
+    # An indexed write becomes a $bwmux whose B input is x on the bits that its
+    # select never picks, and an indexed read a $shiftx with x past the end
+    set indexed [regexp {^cell \$(bwmux|shiftx) } $block]
+    if {!$memory_clock && !$indexed && [regexp {\m[0-9]+'[01xz]*x[01xz]*\M} $line]} {
       set flagged 1
       incr undriven
     }

@@ -59,16 +59,18 @@ def run(command, cwd, log, timeout):
 
 
 def test_command(copy, test):
+    """The test's command and its own wall-clock limit from dv/tests.list, if it names one."""
     for text in (copy / "dv/tests.list").read_text().splitlines():
         fields = [field.strip() for field in text.split("|")]
         if not text.startswith("#") and len(fields) > 1 and fields[0] == test:
-            return fields[1]
-    return None
+            limits = [int(field.split(":", 1)[1]) for field in fields[2:] if re.fullmatch(r"timeout:\s*\d+", field)]
+            return fields[1], (limits[0] if limits else None)
+    return None, None
 
 
 def build_command(copy, command, jobs):
     """The make call that builds what a test command runs, or None if it cannot be told."""
-    binary = re.search(r"build/test-unit/[\w-]+/Vtb", command)
+    binary = re.search(r"build/test-unit/[\w-]+/V\w+", command)
     if binary:
         return f"make -s --no-print-directory JOBS={jobs} {binary.group()}"
     words = shlex.split(command)
@@ -157,7 +159,7 @@ def execute(job, args):
         result.update(status="STALE", detail=str(error))
         return result
 
-    command = test_command(copy, test)
+    command, limit = test_command(copy, test)
     build = command and build_command(copy, command, args.build_jobs)
     if not command or not build:
         result.update(status="ERROR", detail=f"no test {test} in dv/tests.list, or no build step for it")
@@ -175,9 +177,10 @@ def execute(job, args):
         result.update(status=status, detail=excerpt(build_log))
         return result
 
-    code, result["time"] = run(command, copy, test_log, args.timeout)
+    timeout = max(args.timeout, limit or 0)
+    code, result["time"] = run(command, copy, test_log, timeout)
     if code is None:
-        result.update(status="TIMEOUT", detail=f"no result in {args.timeout} s")
+        result.update(status="TIMEOUT", detail=f"no result in {timeout} s")
     elif row is None:
         result.update(status="PASS" if code == 0 else "FAIL", detail=excerpt(test_log))
     else:

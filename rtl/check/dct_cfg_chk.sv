@@ -31,8 +31,17 @@ module dct_cfg_chk
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cfg_mem_req.valid && !mem_cfg_rsp.done) |=>
-      (cfg_mem_req.valid && $stable(cfg_mem_req.op) && $stable(cfg_mem_req.bank) &&
-       $stable(cfg_mem_req.row) && $stable(cfg_mem_req.word) && $stable(cfg_mem_req.wdata)));
+      (cfg_mem_req.valid && $stable(
+      cfg_mem_req.op
+  ) && $stable(
+      cfg_mem_req.bank
+  ) && $stable(
+      cfg_mem_req.row
+  ) && $stable(
+      cfg_mem_req.word
+  ) && $stable(
+      cfg_mem_req.wdata
+  )));
 
   a_done_only_for_req :
   assert property (@(posedge clk) disable iff (!rst_n) mem_cfg_rsp.done |-> cfg_mem_req.valid);
@@ -50,8 +59,11 @@ module dct_cfg_chk
       (lnk_all_timing.running && (lnk_all_timing.phase == '0) && (lnk_all_timing.bcn == '0)));
 
   a_pointer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(active_bank) |-> $past(cfg_cal_bank != active_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      active_bank
+  ) |-> $past(
+      cfg_cal_bank != active_bank
+  ));
 
 endmodule
 

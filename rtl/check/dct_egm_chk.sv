@@ -18,12 +18,13 @@ module dct_egm_chk
   a_row_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cal_all_row_valid && (cal_all_row_index != 3'd7)) |=>
-      (cal_all_row_valid && (cal_all_row_index == $past(cal_all_row_index) + 3'd1)));
+      (cal_all_row_valid && (cal_all_row_index == $past(
+      cal_all_row_index
+  ) + 3'd1)));
 
   // One result per crossing at most
   a_valid_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      egm_srt_valid |=> !egm_srt_valid [* 8]);
+  assert property (@(posedge clk) disable iff (!rst_n) egm_srt_valid |=> !egm_srt_valid [* 8]);
 
   // A candidate sits in the 2x2 block of its slot
   always_comb begin
