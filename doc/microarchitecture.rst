@@ -106,33 +106,37 @@ CORE*CORE/16``.
 Latency budget
 --------------
 
+The figures are the designed cycle counts at CORE 16 (CORE 8 in brackets
+where it differs).
+
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Cycle after P0 (plan)
+     - Cycle after P0
    * - CAL read issued, row group k
      - k
-   * - calibrated row group k
-     - about 6 + k
+   * - calibrated row group k (``CAL_LATENCY`` 6)
+     - 6 + k
    * - e/gamma candidates complete
-     - about 22
-   * - jet seeds and pile-up complete
-     - about 24
-   * - JET table reads (one slot per position per data phase)
-     - about 27 to 36
+     - 20
+   * - JET table reads, slot k of each position in phase k
+     - 27 to 34 (27 and 28)
    * - calibrated jets
-     - about 42
+     - 41 (35)
    * - top 12 lists
-     - about 50
+     - 47 (41)
    * - HT, MHT and MET through the CORDIC
-     - about 62
-   * - output frame assembled with CRC
-     - about 66
+     - 56 (50)
+   * - dct_out takes the sorter results, the sums and its final copy
+     - 51, 60 and 61 (45, 54 and 61)
+   * - frame loaded with its header
+     - 69
    * - first output word
      - exactly 70
 
 dct_out does not count the other units' cycles. It delays the phase 0 of
-every processed crossing by 70 cycles and sends the latest results it holds,
-and its checker asserts that their BCN is the crossing's BCN, so a unit that
-is late shows up as an assertion failure rather than as a moved frame.
+every processed crossing by 70 cycles and takes the results at fixed points
+in their nine-cycle hold, and its checker asserts that their BCN is the
+crossing's BCN, so a unit that is late or early shows up as an assertion
+failure rather than as a moved frame.
