@@ -74,7 +74,7 @@ issues below.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 `.ci/run` installs the Python packages (numpy, reedsolo, galois) into a venv
@@ -85,9 +85,9 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | `make lint` | Verilator `-Wall` and slang on the full and the lite build, waivers in `rtl/lint/` |
 | `make elab` | Yosys reads both builds and fails on a latch, a loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list` |
-| `make formal-codec` | SymbiYosys proofs of the row codec |
+| `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
 | `make model` | Murphi model of the table access protocol (outside CI) |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (outside CI) |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
 
 ## Measured results
@@ -101,7 +101,7 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
 | 9 x 9 jet window sums against NumPy | exact | exact (1,933 jets; 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
-| Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | proved by k-induction on an 8-slot row (5 data and 3 check symbols) | `make formal` (`formal-codec`) |
+| Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols) | `make formal` (`formal-codec`) |
 | Bank swap atomic, drain of 9 crossings | proved | proved without a bound (abc pdr) | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
