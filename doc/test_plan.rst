@@ -276,23 +276,12 @@ and ``+phase0=N`` skips the phase 0 measurement.
 Status
 ------
 
-Every test above was run on all its builds. The latency was exactly 72 cycles
-on every frame of every run, and every frame of the full and lite builds
-matched the model. The NumPy checks passed with a worst MET error of 0.51 LSB,
-a worst MHT error of 0.51 LSB, no phi outside its bin and exact ET, HT and jet
-sums (1,039 crossings, 1,933 jets). The failures below are open, and the tests
-that show them stay in the suite.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Symptom
-     - Tests
-     - Unit
-   * - every register access takes one wait state
-     - ``top_apb_timing``
-     - dct_cfg
-   * - bound assertion ``a_srt_bcn`` of the output checker fails before the
-       first frame
-     - every CORE 8 test
-     - dct_srt or dct_out
+The last run of ``make test`` through ``.ci/run`` on a clean clone passed all
+59 entries of ``dv/tests.list``, the top-level tests of all three builds
+among them. The latency was exactly 72 cycles on every frame of every run,
+and every frame matched the model. The NumPy checks passed with a worst MET
+error of 0.51 LSB, a worst MHT error of 0.51 LSB, no phi outside its bin and
+exact ET, HT and jet sums (1,039 crossings, 1,933 jets). Two faults found by
+these tests were fixed in the design: the e/gamma row store was read after
+the next crossing had overwritten it, and at CORE 8 the framer took the
+sorter and sum results of the next crossing.

@@ -95,7 +95,7 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of every top-level test, counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame of the full and lite builds equal in the last full run of the suite | `make test` |
+| Output frames against the reference model | every frame equal | every frame equal in all 59 tests of the last run (full, lite and CORE 8 builds) | `make test` |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
