@@ -54,7 +54,16 @@ module dct_cfg
     input dct_walk_rsp_t mem_cfg_walk,
     input logic mem_cfg_scrub_ue,
     input logic mem_cfg_scrub_ue_bank,
-    input logic mem_all_clear_done
+    input logic mem_all_clear_done,
+
+    // Register windows of the monitor and the spy
+    output dct_reg_req_t cfg_mon_req,
+    input dct_reg_rsp_t mon_cfg_rsp,
+    output dct_reg_req_t cfg_spy_req,
+    input dct_reg_rsp_t spy_cfg_rsp,
+
+    // Events
+    output dct_cfg_event_t cfg_all_event
 );
 
   localparam int CAL_ROWS = GRID * GRID / 4;
@@ -65,6 +74,7 @@ module dct_cfg
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_TABLE,
+    APB_UNIT,
     APB_RESPOND
   } apb_state_e;
 
@@ -82,7 +92,9 @@ module dct_cfg
     TARGET_COMMIT_ORBIT,
     TARGET_TABLE_CLEAR,
     TARGET_PARAM,
-    TARGET_TABLE
+    TARGET_TABLE,
+    TARGET_MON,
+    TARGET_SPY
   } target_e;
 
   apb_state_e apb_state_q;
@@ -112,6 +124,7 @@ module dct_cfg
   logic dirty;
   logic swapped;
   dct_result_e result;
+  logic result_valid;
   logic [31:0] walk_crc;
   logic walk_request;
   logic walk_granted;
@@ -140,6 +153,10 @@ module dct_cfg
   logic clear_bank;
   logic clear_ok;
   logic table_request;
+  logic unit_request;
+  logic unit_is_spy_q;
+  dct_reg_req_t unit_req_q;
+  dct_reg_rsp_t unit_rsp;
   logic table_write_ok;
   logic port_free;
 
@@ -188,6 +205,10 @@ module dct_cfg
         target = TARGET_PARAM;
         target_bank = paddr[7];
         param_index = 4'(paddr[5:2]);
+      end else if (paddr[15:UNIT_WINDOW_ADDR_W] == REG_MON_BASE[15:UNIT_WINDOW_ADDR_W]) begin
+        target = TARGET_MON;
+      end else if (paddr[15:UNIT_WINDOW_ADDR_W] == REG_SPY_BASE[15:UNIT_WINDOW_ADDR_W]) begin
+        target = SPY_EN ? TARGET_SPY : TARGET_NONE;
       end else begin
         unique case (paddr)
           REG_ID, REG_CAPS, REG_LINK_STATUS, REG_LANE_ALIGNED_LO, REG_LANE_ALIGNED_HI,
@@ -374,6 +395,8 @@ module dct_cfg
           if (access) begin
             if (table_request) begin
               apb_state_q <= APB_TABLE;
+            end else if (unit_request) begin
+              apb_state_q <= APB_UNIT;
             end else begin
               apb_state_q <= APB_RESPOND;
               apb_ready_q <= 1'b1;
@@ -390,6 +413,14 @@ module dct_cfg
             apb_rdata_q <= (pwrite || mem_cfg_rsp.error) ? '0 : mem_cfg_rsp.rdata;
           end
         end
+        APB_UNIT: begin
+          if (unit_rsp.done) begin
+            apb_state_q <= APB_RESPOND;
+            apb_ready_q <= 1'b1;
+            apb_error_q <= unit_rsp.error;
+            apb_rdata_q <= (pwrite || unit_rsp.error) ? '0 : unit_rsp.rdata;
+          end
+        end
         APB_RESPOND: begin
           apb_state_q <= APB_IDLE;
           apb_ready_q <= 1'b0;
@@ -402,6 +433,34 @@ module dct_cfg
   assign pready  = apb_ready_q;
   assign pslverr = apb_ready_q && apb_error_q;
   assign prdata  = apb_ready_q ? apb_rdata_q : '0;
+
+  // Unit register windows. The request leaves a flop, and the unit that was
+  // addressed answers with a done strobe one or more cycles later.
+  assign unit_request = access && ((target == TARGET_MON) || (target == TARGET_SPY));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_req_q <= '0;
+      unit_is_spy_q <= 1'b0;
+    end else begin
+      unit_req_q.valid <= unit_request;
+      if (unit_request) begin
+        unit_req_q.write <= pwrite;
+        unit_req_q.addr <= paddr[UNIT_WINDOW_ADDR_W-1:0];
+        unit_req_q.wdata <= pwdata;
+        unit_req_q.strb <= pstrb;
+        unit_is_spy_q <= (target == TARGET_SPY);
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_mon_req = unit_req_q;
+    cfg_spy_req = unit_req_q;
+    cfg_mon_req.valid = unit_req_q.valid && !unit_is_spy_q;
+    cfg_spy_req.valid = unit_req_q.valid && unit_is_spy_q;
+    unit_rsp = unit_is_spy_q ? spy_cfg_rsp : mon_cfg_rsp;
+  end
 
   // Table request port
   logic apb_table_pending_q;
@@ -547,6 +606,7 @@ module dct_cfg
       .swap_apb_dirty(dirty),
       .swap_apb_swapped(swapped),
       .swap_apb_result(result),
+      .swap_apb_result_valid(result_valid),
       .swap_apb_walk_crc(walk_crc)
   );
 
@@ -557,6 +617,15 @@ module dct_cfg
   assign cfg_lnk_orbit_preset = orbit_preset_q;
   assign cfg_lnk_resync = resync_q;
   assign cfg_lnk_force_lock = force_lock_q;
+
+  // Events
+  always_comb begin
+    cfg_all_event = '0;
+    cfg_all_event.result_valid = result_valid;
+    cfg_all_event.result = result;
+    cfg_all_event.apb_done = apb_ready_q;
+    cfg_all_event.apb_slverr = apb_ready_q && apb_error_q;
+  end
 
   logic unused_inputs;
   assign unused_inputs = ^pprot;

@@ -44,6 +44,7 @@ module dct_cfg_swap
     output logic swap_apb_dirty,
     output logic swap_apb_swapped,
     output dct_result_e swap_apb_result,
+    output logic swap_apb_result_valid,
     output logic [31:0] swap_apb_walk_crc
 );
 
@@ -249,7 +250,22 @@ module dct_cfg_swap
     end
   end
 
-  // Result of the last commit or rollback
+  // Result of the last commit or rollback, with a strobe for the monitor
+  logic result_valid_q;
+  logic result_update;
+
+  assign result_update = commit_flip || rollback_flip || commit_abort || rollback_abort ||
+      ((commit_state_q == COMMIT_CHECK) &&
+       (walk_ue_q || (crc_final != apb_swap_commit_crc) || !target_ahead));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= result_update;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_q <= RESULT_NONE;
@@ -285,6 +301,7 @@ module dct_cfg_swap
   assign swap_apb_dirty = dirty_q;
   assign swap_apb_swapped = swapped_q;
   assign swap_apb_result = result_q;
+  assign swap_apb_result_valid = result_valid_q;
   assign swap_apb_walk_crc = walk_crc_q;
 
 endmodule

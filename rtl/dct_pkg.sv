@@ -128,6 +128,8 @@ package dct_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_WALK_CRC = 16'h0050;
   localparam logic [APB_ADDR_W-1:0] REG_TABLE_CLEAR = 16'h0054;
   localparam logic [APB_ADDR_W-1:0] REG_PARAM_A = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_BASE = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_BASE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_PARAM_B = 16'h0180;
   localparam logic [APB_ADDR_W-1:0] WIN_CAL_A = 16'h4000;
   localparam logic [APB_ADDR_W-1:0] WIN_JET_A = 16'h6000;
@@ -135,6 +137,9 @@ package dct_pkg;
   localparam logic [APB_ADDR_W-1:0] WIN_JET_B = 16'hA000;
   localparam int PARAM_WORDS = 9;
   localparam logic [31:0] ID_VALUE = 32'h0DC7_0001;
+
+  // Register windows served outside dct_cfg: MON at 0x0200-0x03FF, SPY at 0x0400-0x05FF
+  localparam int UNIT_WINDOW_ADDR_W = 9;
 
   // Banked parameter offsets inside a parameter block
   localparam int PAR_EPOCH = 0;
@@ -295,6 +300,31 @@ package dct_pkg;
     logic ue;
     logic [31:0] crc;
   } dct_walk_rsp_t;
+
+  // Register port from dct_cfg to a unit that serves its own window. The
+  // request is a one-cycle strobe, and the unit answers with a one-cycle done,
+  // at the earliest in the cycle after the request.
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [UNIT_WINDOW_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [3:0] strb;
+  } dct_reg_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic error;
+    logic [APB_DATA_W-1:0] rdata;
+  } dct_reg_rsp_t;
+
+  // Configuration events, one-cycle strobes
+  typedef struct packed {
+    logic result_valid;
+    dct_result_e result;
+    logic apb_done;
+    logic apb_slverr;
+  } dct_cfg_event_t;
 
   // Memory events for the monitor
   typedef struct packed {

@@ -107,6 +107,13 @@ module dct_top
   logic [ORBIT_W-1:0] cfg_lnk_orbit_preset;
   logic cfg_lnk_resync;
   logic cfg_lnk_force_lock;
+  dct_cfg_event_t cfg_all_event;
+
+  // Unit register windows
+  dct_reg_req_t cfg_mon_req;
+  dct_reg_rsp_t mon_cfg_rsp;
+  dct_reg_req_t cfg_spy_req;
+  dct_reg_rsp_t spy_cfg_rsp;
 
   dct_rst_sync u_rst_sync (
       .clk(clk),
@@ -307,14 +314,34 @@ module dct_top
       .mem_cfg_walk(mem_cfg_walk),
       .mem_cfg_scrub_ue(mem_cfg_scrub_ue),
       .mem_cfg_scrub_ue_bank(mem_cfg_scrub_ue_bank),
-      .mem_all_clear_done(mem_all_clear_done)
+      .mem_all_clear_done(mem_all_clear_done),
+      .cfg_mon_req(cfg_mon_req),
+      .mon_cfg_rsp(mon_cfg_rsp),
+      .cfg_spy_req(cfg_spy_req),
+      .spy_cfg_rsp(spy_cfg_rsp),
+      .cfg_all_event(cfg_all_event)
   );
 
   // The monitor is not built yet, so its event ports end here and nothing
   // raises the interrupt
   logic unused_monitor;
 
-  assign unused_monitor = ^{lnk_mon_lane_error, lnk_mon_errors, mem_mon_event};
+  assign unused_monitor = ^{lnk_mon_lane_error, lnk_mon_errors, mem_mon_event, cfg_all_event,
+                            cfg_mon_req, cfg_spy_req};
   assign irq = 1'b0;
+
+  // Until the monitor and the spy are built, their windows answer with SLVERR
+  // in the cycle after each request
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      mon_cfg_rsp <= '0;
+      spy_cfg_rsp <= '0;
+    end else begin
+      mon_cfg_rsp.done <= cfg_mon_req.valid;
+      mon_cfg_rsp.error <= cfg_mon_req.valid;
+      spy_cfg_rsp.done <= cfg_spy_req.valid;
+      spy_cfg_rsp.error <= cfg_spy_req.valid;
+    end
+  end
 
 endmodule
