@@ -326,6 +326,14 @@ package dct_pkg;
     logic apb_slverr;
   } dct_cfg_event_t;
 
+  // Spy events, one-cycle strobes
+  typedef struct packed {
+    logic triggered;
+    logic frozen;
+    logic playback_done;
+    logic playback_error;
+  } dct_spy_event_t;
+
   // Memory events for the monitor
   typedef struct packed {
     logic cal_corrected;
