@@ -39,15 +39,18 @@ YOSYS ?= yosys
 .PHONY: all lint elab test test-bins clean FORCE
 all: lint elab test
 
-# Lint
-lint: $(addprefix lint-,$(SELECTED_BUILDS))
+# Lint. The builds lint side by side, and statement reordering is off because
+# Verilator runs its whole pipeline even for --lint-only and that optimization
+# took half of the run without reporting anything.
+lint:
+	@$(MAKE) --no-print-directory -j2 $(addprefix lint-,$(SELECTED_BUILDS))
 
 lint-%: lint-verilator-% lint-slang-%
 	@echo "lint $*: passed"
 
 lint-verilator-%: FORCE
 	@mkdir -p build/lint-$*
-	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) \
+	$(VERILATOR) --lint-only -Wall --assert -fno-reorder --top-module $(TOP) \
 	  $(addprefix -G,$(PARAMS_$*)) \
 	  rtl/lint/verilator.vlt -f $(FILELIST_$*) -f $(CHECKLIST_$*) \
 	  2>&1 | tee build/lint-$*/verilator.log
@@ -74,7 +77,7 @@ elab-%: FORCE
 # build/test-unit/NAME/Vtb and runs from the manifest dv/tests.list.
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_BINS := $(foreach unit,$(UNITS),build/test-unit/$(unit)/Vtb)
-VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert \
+VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -fno-reorder \
   --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/common
 
 test-bins: $(UNIT_BINS)

@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -73,6 +74,11 @@ def build_command(copy, command, jobs):
     binary = re.search(r"build/test-unit/[\w-]+/V\w+", command)
     if binary:
         return f"make -s --no-print-directory JOBS={jobs} {binary.group()}"
+    # A top-level test builds only the testbench it runs, so a mutant on a CORE 8
+    # test costs one CORE 8 build.
+    testbench = re.search(r"build/tb-\w+/Vdct_tb", command)
+    if testbench:
+        return f"make -s --no-print-directory JOBS={jobs} {testbench.group()}"
     words = shlex.split(command)
     if not words or words[0] != "make":
         return None
@@ -99,7 +105,7 @@ def prepare(copy, row):
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
     shutil.copy2(ROOT / "Makefile", copy / "Makefile")
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("__pycache__"))
     if row is None:
         return ""
@@ -149,10 +155,40 @@ def excerpt(log):
     return text[-1].strip()[:160] if text else ""
 
 
+BASELINE_BUILD = threading.Lock()
+
+
+def execute_baseline(logs, test, args, result):
+    if logs.exists():
+        shutil.rmtree(logs)
+    logs.mkdir(parents=True)
+    command, limit = test_command(ROOT, test)
+    build = command and build_command(ROOT, command, args.build_jobs)
+    if not command or not build:
+        result.update(status="ERROR", detail=f"no test {test} in dv/tests.list, or no build step for it")
+        return result
+    with BASELINE_BUILD:
+        code, result["build"] = run(build, ROOT, logs / "build.log", args.build_timeout)
+    if code != 0:
+        result.update(status="BUILD-TIMEOUT" if code is None else "NO-BUILD", detail=excerpt(logs / "build.log"))
+        return result
+    timeout = max(args.timeout, limit or 0)
+    code, result["time"] = run(command, ROOT, logs / "test.log", timeout)
+    if code is None:
+        result.update(status="TIMEOUT", detail=f"no result in {timeout} s")
+    else:
+        result.update(status="PASS" if code == 0 else "FAIL", detail=excerpt(logs / "test.log"))
+    return result
+
+
 def execute(job, args):
     name, row, test = job
     copy = WORK / name
     result = {"name": name, "row": row, "test": test, "note": "", "build": 0.0, "time": 0.0, "detail": ""}
+    if row is None:
+        # The unchanged tree is the product itself, so its builds are shared with
+        # make test. Its builds run one at a time because they share build/.
+        return execute_baseline(copy, test, args, result)
     try:
         result["note"] = prepare(copy, row)
     except ValueError as error:

@@ -9,6 +9,9 @@
 #include "Vdct_top.h"
 #include "dct_sram_dpi.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace tb {
 
@@ -578,6 +581,11 @@ int Bench::finish() {
     }
   }
   for (const auto& [kind, count] : error_kinds_) std::printf("error count %6d  %s\n", count, kind.c_str());
+#if VM_COVERAGE
+  if (!options_.coverage.empty()) context_->coveragep()->write(options_.coverage.c_str());
+#else
+  if (!options_.coverage.empty()) error("+coverage given, but this testbench was built without coverage");
+#endif
   std::printf("%s: %s with %d errors\n", options_.test.c_str(), errors_ ? "FAILED" : "PASSED", errors_);
   std::fflush(stdout);
   return errors_ ? 1 : 0;

@@ -24,6 +24,7 @@ struct Options {
   uint64_t seed = 1;
   int crossings = 0;  // 0 picks the test's own count
   std::string dump;
+  std::string coverage;  // coverage data file, in a build with coverage
   uint64_t max_cycles = 400000;
   int phase0 = -1;  // distance from word 8 to phase 0, measured when not given
   bool verbose = false;
