@@ -113,6 +113,16 @@ Tests
 Each test is one line of ``dv/tests.list`` and runs under ``make test``. The
 review column refers to the rows of the design review table.
 
+A test that needs the product grid runs on the full build: the latency and
+NumPy checks, the 200 commits, the ties, the jet edges and the drain with a
+jet in every slot. Tests of the control side (lock, lane errors, resets,
+commits, table upsets and APB responses) run on the CORE 8 build, whose
+16 x 16 grid and 16 lanes simulate two to three times faster. The RTL they reach is
+the same, because only the number of towers, lanes and table slices changes
+with CORE. The lite build keeps its own lane error and reset tests on 36
+lanes. ``top_skew`` runs on both the full and the CORE 8 build, because it
+fails at CORE 8 (see the known issues in the README).
+
 .. list-table::
    :header-rows: 1
    :widths: 20 46 18 16
@@ -140,7 +150,7 @@ review column refers to the rows of the design review table.
      - Largest and smallest pedestal, gain and threshold against zero,
        mid-range, 1022 and saturated inputs in both layers
      - 8-bit pedestal, 9-bit gain and 10-bit threshold
-     - full
+     - CORE 8
    * - ``top_ties``
      - Pairs of equal towers in all eight directions, at distance 1 for
        e/gamma and 1 to 4 for jets
@@ -156,47 +166,47 @@ review column refers to the rows of the design review table.
        wrong crossing until the lane unlocks, loss of signal and relock,
        masking of lanes that also have errors, a random mixture
      - none
-     - full, lite
+     - CORE 8, lite
    * - ``top_skew``
      - Lock with all skews 0, all 4, mixed and random, each after a reset
      - none
-     - full
+     - full, CORE 8 (known issue)
    * - ``top_lane_slip``
      - Lock with skews 0 to 2, one lane slips to 4 before a BC0, a second
        lane later, both relock, data correct and latency still 72
      - read point at the window's first word plus 4
-     - full
+     - CORE 8
    * - ``top_reset_traffic``
      - Three resets under lane traffic, APB write or read in the first cycle
        after each reset, no frame with CONFIGURED or any energy afterwards
        (the traffic has no saturated input here), relock and a new commit
      - reset in mid-traffic leaves old rows
-     - full, lite
+     - CORE 8, lite
    * - ``top_read_before_lock``
      - Reads of the active CAL and JET bank, lane status, BCN and CFG_STATUS
        with the links down, shadow writes before the lock
      - APB read of the active bank before lock
-     - full
+     - CORE 8
    * - ``top_late_lane``
      - One lane sends BC0 an orbit before the others (no lock until all are
        in), then a dead unmasked lane and FORCE_LOCK
      - first lane to send BC0 fixed the read point
-     - full
+     - CORE 8
    * - ``top_orbit_wrap``
      - ORBIT_PRESET near the 24-bit wrap, a just-missed target and a target
        2^23 ahead fail with PAST, a target across the wrap swaps
      - missed target orbit across the wrap
-     - full
+     - CORE 8
    * - ``top_ue_repair``
      - Two-symbol error in a shadow CAL row: commit fails with UE, write and
        read return SLVERR, ROW clear, rewrite, commit, frames compared
      - uncorrectable shadow row blocks retuning
-     - full
+     - CORE 8
    * - ``top_rollback``
      - ROLLBACK, then a shadow table write, a shadow parameter write and a
        COMMIT (all SLVERR), frames after the BC0 with the previous epoch
      - write after ROLLBACK
-     - full
+     - CORE 8
    * - ``top_drain``
      - Jets in every slot, commit, reads of the old bank's JET rows during the
        drain and a second COMMIT at once, three rounds
@@ -213,39 +223,39 @@ review column refers to the rows of the design review table.
      - Uncorrectable row of the active CAL bank masks its four towers, MEM_UE
        is set in every later frame, and a read of the row returns SLVERR
      - none
-     - full
+     - CORE 8
    * - ``top_jet_ue``
      - Uncorrectable row of the active JET bank under a jet sent in every
        crossing drops the jet, with MEM_UE in every later frame
      - none
-     - full
+     - CORE 8
    * - ``top_upset_repair``
      - Single and horizontally adjacent double upsets in rows of both banks
        of CAL and JET, repaired in the SRAM within the scrub bound
        (``4 * 2 * rows`` crossings), then a commit
      - none
-     - full
+     - CORE 8
    * - ``top_active_write``
      - Writes to the active bank and its parameters, to the draining bank, to
        read-only registers, word 7 of a row and unmapped addresses, range
        errors of ORBIT_LEN and PHI_OFFSET, bad CFG_CTRL commands
      - none
-     - full
+     - CORE 8
    * - ``top_commit_fail``
      - Wrong checksum (MISMATCH), current orbit as target (PAST), CANCEL,
        resync during a commit (RESYNC) and relock, then a good commit
      - none
-     - full
+     - CORE 8
    * - ``top_commit_scrub_ue``
      - An uncorrectable shadow row appears from 80 crossings before the target
        BC0 to 1 crossing after it, on both sides of the decision point
      - commit meets an uncorrectable shadow row
-     - full
+     - CORE 8
    * - ``top_apb_timing``
      - Every register read and written without wait states, before lock,
        locked and after a commit, including SLVERR responses
      - none
-     - full
+     - CORE 8
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none
