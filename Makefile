@@ -92,9 +92,10 @@ build/test-unit/%/Vtb: FORCE
 	  -f dv/unit/$*/tb.f > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # A binary that failed to build makes its tests fail in the runner, so the
-# summary still covers the whole manifest.
+# summary still covers the whole manifest. The builds overlap because each
+# spends minutes in a single Verilator process.
 test:
-	-@$(MAKE) --no-print-directory -k test-bins
+	-@$(MAKE) --no-print-directory -k -j$(TB_PARALLEL) test-bins
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test dv/tests.list
 
 # Formal proofs

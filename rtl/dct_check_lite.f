@@ -13,3 +13,4 @@ rtl/check/dct_rs_dec_chk.sv
 rtl/check/dct_sram_sp_chk.sv
 rtl/check/dct_srt_chk.sv
 rtl/check/dct_sum_chk.sv
+rtl/check/dct_cover.sv
