@@ -107,6 +107,145 @@ Below 1 LSB the angle is under the resolution of the sums, so it is not
 compared there. The scripts print the worst figures and fail
 when NumPy is missing.
 
+Upset campaign through the table memory
+---------------------------------------
+
+The requirement of fewer than 0.1% silent passes among 100,000 3-bit clustered
+upsets is measured on dct_mem's own read paths by ``mem_upsets_core8``. It
+runs in the table memory unit testbench (``dv/unit/mem``) at CORE 8, because
+the top-level testbench manages about 750 cycles a second and the campaign
+needs about 270,000 cycles. The read paths are exactly those of the block:
+the datapath ports, the scrubber in phase 8 and table reads on the request
+port, both through the maintenance decoder (a shadow bank) and through the
+slice decoder in phase 8 (a bank in use).
+
+An upset is three cells of the SRAM array, flipped through the test access
+port by SRAM number, SRAM row and physical bit. Rows run down and bits across,
+so a cluster that spans SRAM rows hits two or three codewords. Cells are given
+as (row, bit) from the top left corner of the cluster's bounding box.
+
+.. list-table:: Cluster shapes
+   :header-rows: 1
+
+   * - Shape
+     - Cells
+   * - row of three
+     - (0,0) (0,1) (0,2)
+   * - column of three
+     - (0,0) (1,0) (2,0)
+   * - L without lower right
+     - (0,0) (0,1) (1,0)
+   * - L without lower left
+     - (0,0) (0,1) (1,1)
+   * - L without upper right
+     - (0,0) (1,0) (1,1)
+   * - L without upper left
+     - (0,1) (1,0) (1,1)
+
+The cluster's lowest bit index sits at offset 0 to 8 in a 9-bit slot, and the
+offset decides which symbol and single-bit boundaries it crosses. In the row
+with two or three cells:
+
+.. list-table:: Placement in the slot
+   :header-rows: 1
+
+   * - Offset
+     - Row of three
+     - Pair of an L
+     - Column of three
+   * - 0 to 5
+     - inside one symbol
+     - inside one symbol
+     - one symbol bit in each row
+   * - 6
+     - symbol and its single bit
+     - inside one symbol
+     - one symbol bit in each row
+   * - 7
+     - two symbols and the single bit between them
+     - symbol and its single bit
+     - one symbol bit in each row
+   * - 8
+     - single bit and the next symbol
+     - single bit and the next symbol
+     - the single bit in each row
+
+The lone cell of an L sits in the adjacent row, above or below one of the
+pair's bits.
+Upset n of a path has shape ``n % 6`` and offset ``(n / 6) % 9``, so every 54
+upsets contain each shape at each offset once. The slot (0 to 27), the SRAM
+and the first row are drawn from the seed among the rows used by the tables.
+In slot 27 a cluster at offset 7 or 8 reaches the pad bits 255:252, which the
+decoder ignores, as it would on the chip.
+
+.. list-table:: Upsets per read path
+   :header-rows: 1
+
+   * - Read path
+     - Bank
+     - Upsets
+     - Of each shape at each offset
+   * - datapath ports
+     - the bank being read
+     - 89,100
+     - 1,650
+   * - scrubber
+     - shadow
+     - 10,800
+     - 200
+   * - table read, maintenance decoder
+     - shadow
+     - 540
+     - 10
+   * - table read, phase 8
+     - shadow, requested as in use
+     - 162
+     - 3
+   * - total
+     -
+     - 100,602
+     - 1,863
+
+The split follows the cost of each path. A datapath crossing reads every CAL
+row, so an upset costs about one cycle there, and a scrubber upset about six.
+A table read returns one word of one row, so an upset takes about 100 cycles
+through the maintenance decoder and 260 through phase 8, and those two paths
+get only 702 upsets between them to keep the run near two minutes of CPU time
+on one core.
+
+The last run passed with no silent upset among the 100,602. 1,814 were
+detected (every row of three at offset 7 outside slot 27) and the rest
+corrected. It took 272,000 cycles and 125 s of CPU time.
+
+Within a batch the upsets never share a row, and every row is rewritten with
+its clean encode before the next batch. Datapath upsets are injected in the
+first cycle of a phase 8. All CAL rows are read in the next crossing, and the
+JET ports read an 8-row window of each position that holds the batch's JET
+upsets. Scrubber upsets go into the shadow bank in phase 4 and are classified
+by the first scrub read of each row. Each slice walks its own rows, so a slice
+gets its next batch as soon as its last one was read and written back. The scrubber has no data port, so the
+testbench watches each slice decoder's output by hierarchical reference and
+checks the scrub UE port against it in every cycle. A corrected row must also
+be written back within two crossings, and an uncorrectable one must be left
+alone. Table reads take one upset at a time and read all seven words of each
+row it hits, or stop at the first SLVERR.
+
+A read counts only while its row still holds the upset. When another reader
+repaired the row first (a datapath write-back, or a scrub before a table read),
+the upset is flipped in again and the row is read once more. The number of
+such repeats is printed.
+
+Each row read is classified as corrected (right data, no flag), detected (UE
+or SLVERR) or silent (wrong data, no flag), and an upset takes the worst class
+of its rows. Expected data is the testbench's record of what was written. The
+test also compares every flag with the codeword rules of the interface
+specification, which predict that only the row of three at offset 7 is
+detected (except in slot 27, where its third bit is a pad bit) and every other
+upset is corrected. Every silent upset is printed with
+its SRAM, rows and bits, followed by the silent count against the limit. The
+test fails when 0.1% or more pass silently, when a path classified fewer than
+its planned upsets, or on any other failed check.
+
 Tests
 -----
 

@@ -3,9 +3,10 @@ module dct_mem_tb
   import dct_pkg::*;
   import dct_mem_pkg::*;
 #(
-    parameter  int CORE = 16,
+    parameter int CORE = 16,
     localparam int GRID = CORE + 2 * HALO,
-    localparam int POS  = GRID * GRID / 32
+    localparam int POS = GRID * GRID / 32,
+    localparam int Slices = POS + JET_POSITIONS
 ) (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
@@ -42,7 +43,13 @@ module dct_mem_tb
     output logic [          JET_POSITIONS-1:0]                       jet_ue,
     output logic [          JET_POSITIONS-1:0]                       jet_corrected,
     output logic [          JET_POSITIONS-1:0][      ROW_DATA_W-1:0] jet_data,
-    output logic [$bits(dct_mem_counts_t)-1:0]                       mon_counts
+    output logic [$bits(dct_mem_counts_t)-1:0]                       mon_counts,
+    output logic [                 Slices-1:0]                       probe_valid,
+    output logic [                 Slices-1:0]                       probe_bank,
+    output logic [                 Slices-1:0][TABLE_ROW_ADDR_W-1:0] probe_row,
+    output logic [                 Slices-1:0]                       probe_ue,
+    output logic [                 Slices-1:0]                       probe_corrected,
+    output logic [                 Slices-1:0][      ROW_DATA_W-1:0] probe_data
 );
 
   dct_timing_t                         timing;
@@ -118,6 +125,29 @@ module dct_mem_tb
       jet_corrected[position] = mem_jet_rdata[position].corrected;
       jet_data[position] = mem_jet_rdata[position].data;
     end
+  end
+
+  // Scrub results of every slice decoder. The scrubber has no data port of its
+  // own, so the upset campaign watches the decoder output by hierarchical
+  // reference to learn which row each phase 8 read and what it decoded.
+  for (genvar slice = 0; slice < POS; slice++) begin : g_cal_probe
+    assign probe_valid[slice] = u_mem.g_cal[slice].u_slice.dec_valid_s4
+        && u_mem.g_cal[slice].u_slice.dec_tag_s4.kind == READ_SCRUB;
+    assign probe_bank[slice] = u_mem.g_cal[slice].u_slice.dec_tag_s4.bank;
+    assign probe_row[slice] = u_mem.g_cal[slice].u_slice.dec_tag_s4.row;
+    assign probe_ue[slice] = u_mem.g_cal[slice].u_slice.dec_ue_s4;
+    assign probe_corrected[slice] = u_mem.g_cal[slice].u_slice.dec_corrected_s4;
+    assign probe_data[slice] = u_mem.g_cal[slice].u_slice.dec_data_s4;
+  end
+
+  for (genvar position = 0; position < JET_POSITIONS; position++) begin : g_jet_probe
+    assign probe_valid[POS+position] = u_mem.g_jet[position].u_slice.dec_valid_s4
+        && u_mem.g_jet[position].u_slice.dec_tag_s4.kind == READ_SCRUB;
+    assign probe_bank[POS+position] = u_mem.g_jet[position].u_slice.dec_tag_s4.bank;
+    assign probe_row[POS+position] = u_mem.g_jet[position].u_slice.dec_tag_s4.row;
+    assign probe_ue[POS+position] = u_mem.g_jet[position].u_slice.dec_ue_s4;
+    assign probe_corrected[POS+position] = u_mem.g_jet[position].u_slice.dec_corrected_s4;
+    assign probe_data[POS+position] = u_mem.g_jet[position].u_slice.dec_data_s4;
   end
 
 endmodule

@@ -1,12 +1,14 @@
 // Self-checking unit test of dct_mem against a model of the table contents
 #include <algorithm>
 #include <array>
+#include <chrono>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -64,7 +66,62 @@ struct InlineExpect {
   bool ue;
   bool corrected;
   Bits data;
+  int campaign;  // upset campaign row read while it held its upset, or -1
 };
+
+// Bits of a packed output port, whether Verilator made it an integer or a wide array
+uint32_t port_bits(uint64_t value, int low, int width) {
+  return static_cast<uint32_t>((value >> low) & ((1ull << width) - 1));
+}
+template <std::size_t N>
+uint32_t port_bits(const VlWide<N>& value, int low, int width) {
+  uint32_t result = 0;
+  for (int b = 0; b < width; b++) result |= ((value[(low + b) / 32] >> ((low + b) % 32)) & 1u) << b;
+  return result;
+}
+
+// Data of port index in a packed array of 222-bit rows against the model
+template <std::size_t N>
+bool row_data_equal(const VlWide<N>& value, int index, const Bits& data) {
+  for (int w = 0; w * 32 < mem_model::kDataBits; w++) {
+    int width = std::min(32, mem_model::kDataBits - 32 * w);
+    int low = index * mem_model::kDataBits + 32 * w;
+    uint64_t pair = value[low / 32];
+    if (low / 32 + 1 < static_cast<int>(N)) pair |= static_cast<uint64_t>(value[low / 32 + 1]) << 32;
+    uint32_t mask = width == 32 ? 0xffffffffu : (1u << width) - 1;
+    if ((static_cast<uint32_t>(pair >> (low % 32)) & mask) != (data[w] & mask)) return false;
+  }
+  return true;
+}
+
+// 3-bit clustered upsets: cells as (SRAM row offset, physical bit offset)
+struct Shape {
+  const char* name;
+  int cells[3][2];
+};
+constexpr int kShapes = 6;
+constexpr int kSlotOffsets = 9;
+constexpr Shape kShape[kShapes] = {
+    {"row of three", {{0, 0}, {0, 1}, {0, 2}}},
+    {"column of three", {{0, 0}, {1, 0}, {2, 0}}},
+    {"L without lower right", {{0, 0}, {0, 1}, {1, 0}}},
+    {"L without lower left", {{0, 0}, {0, 1}, {1, 1}}},
+    {"L without upper right", {{0, 0}, {1, 0}, {1, 1}}},
+    {"L without upper left", {{0, 1}, {1, 0}, {1, 1}}},
+};
+
+enum Path { kPathDatapath, kPathScrub, kPathApbShadow, kPathApbInUse, kPaths };
+constexpr const char* kPathName[kPaths] = {"datapath", "scrubber", "APB, shadow bank", "APB, bank in use"};
+enum Outcome { kCorrected, kDetected, kSilent, kOutcomes };
+constexpr const char* kOutcomeName[kOutcomes] = {"corrected", "detected", "silent"};
+
+// Upsets per read path, each a multiple of the 54 shape and offset pairs. A
+// table read returns one word, so an upset costs about 100 cycles there against
+// one on the datapath, and the split keeps the run near two minutes on one core.
+constexpr long kCampaignDatapath = 54L * 1650;
+constexpr long kCampaignScrub = 54L * 200;
+constexpr long kCampaignApbShadow = 54L * 10;
+constexpr long kCampaignApbInUse = 54L * 3;
 
 struct Request {
   int op = kOpRead;
@@ -281,6 +338,60 @@ class Bench {
   void test_walk_back_to_back();
   void test_writeback_after_write(int jet, int op);
   void test_writeback_after_rmw();
+
+  // ---- 3-bit upset campaign
+  struct CampaignRow {
+    RowRef ref;
+    int sram_row;
+    std::vector<int> bits;
+    Bits injected;
+    int outcome;
+    long read_cycle;
+  };
+  struct Upset {
+    int shape;
+    int offset;
+    int sram_id;
+    int first_row;
+    int rows_begin;
+    int rows_end;
+  };
+  int campaign_path_ = -1;
+  int jet_window_[2] = {0, 0};
+  std::vector<Upset> upsets_;
+  std::vector<CampaignRow> campaign_rows_;
+  std::map<int, int> campaign_index_;
+  long campaign_serial_[kPaths] = {};
+  long tally_[kPaths][kShapes][kSlotOffsets][kOutcomes] = {};
+  long reinjected_ = 0;
+
+  static int row_key(const RowRef& ref) { return (ref.jet * 2 + ref.bank) * 256 + ref.row; }
+  RowRef sram_ref(int jet, int bank, int position, int row) const {
+    return jet ? RowRef{1, bank, position * jet_sram_rows_ + row} : RowRef{0, bank, row * pos_ + position};
+  }
+  bool campaign_running_ = false;
+  bool holds_upset(const CampaignRow& row) const {
+    for (int bit : row.bits) {
+      if (dct_sram_peek_bit(sram_id(row.ref), row.sram_row, bit) != mem_model::get_bit(row.injected, bit))
+        return false;
+    }
+    return true;
+  }
+  Bits issue_raw(const RowRef& ref);
+  int campaign_match(int path, const RowRef& ref, const Bits& now);
+  void campaign_record(int index, bool ue, bool data_ok);
+  void sample_scrub_probe();
+  bool campaign_place(int path, int bank, std::vector<std::vector<char>>& used, int slice = -1);
+  void campaign_close(int path, const Upset& upset);
+  void campaign_inject(int path, int bank, int limit);
+  bool campaign_all_read() const;
+  void campaign_reinject();
+  void campaign_finish(int path);
+  void campaign_datapath_batch(long limit);
+  void campaign_scrub(long planned);
+  void campaign_apb_upset(int path);
+  int campaign_apb_row(CampaignRow& row, bool in_use_path);
+  void test_upset_campaign();
   bool run_selected();
 };
 
@@ -294,7 +405,10 @@ void Bench::drive() {
   top_->jet_rd_bank = tag_ ? 3 : 0;
   top_->jet_rd_row = 0;
   for (int p = 0; p < 2; p++) {
-    if (data_phase && datapath_enable_ && (jet_read_always_ || rng_() % 8 != 0)) {
+    if (data_phase && datapath_enable_ && campaign_path_ == kPathDatapath) {
+      top_->jet_rd_en |= 1 << p;
+      jet_rows_read_[p] = jet_window_[p] + phase_;
+    } else if (data_phase && datapath_enable_ && (jet_read_always_ || rng_() % 8 != 0)) {
       top_->jet_rd_en |= 1 << p;
       jet_rows_read_[p] = rng_() % jet_sram_rows_;
     } else {
@@ -326,18 +440,20 @@ void Bench::sample() {
   if (running_ && phase_ < 8 && datapath_enable_) {
     for (int s = 0; s < pos_; s++) {
       RowRef ref{0, tag_, phase_ * pos_ + s};
-      RowCode::Damage hit = damage(ref);
+      Bits now = issue_raw(ref);
+      RowCode::Damage hit = RowCode::damage(now, clean_[0][tag_][ref.row]);
       inline_expect_.push_back(InlineExpect{cycle_ + kMemReadLatency, s, hit.uncorrectable(),
-                                            !hit.clean() && !hit.uncorrectable(),
-                                            model_[0][tag_][ref.row]});
+                                            !hit.clean() && !hit.uncorrectable(), model_[0][tag_][ref.row],
+                                            campaign_match(kPathDatapath, ref, now)});
     }
     for (int p = 0; p < 2; p++) {
       if (jet_rows_read_[p] < 0) continue;
       RowRef ref{1, tag_, p * jet_sram_rows_ + jet_rows_read_[p]};
-      RowCode::Damage hit = damage(ref);
+      Bits now = issue_raw(ref);
+      RowCode::Damage hit = RowCode::damage(now, clean_[1][tag_][ref.row]);
       inline_expect_.push_back(InlineExpect{cycle_ + kMemReadLatency, pos_ + p, hit.uncorrectable(),
-                                            !hit.clean() && !hit.uncorrectable(),
-                                            model_[1][tag_][ref.row]});
+                                            !hit.clean() && !hit.uncorrectable(), model_[1][tag_][ref.row],
+                                            campaign_match(kPathDatapath, ref, now)});
     }
   }
 
@@ -354,16 +470,12 @@ void Bench::sample() {
     check(valid, cycle_, "%s port %d: no data %d cycles after the read", jet ? "JET" : "CAL", index,
           kMemReadLatency);
     check(ue == e.ue, cycle_, "%s port %d: ue %d, expected %d", jet ? "JET" : "CAL", index, ue, e.ue);
+    bool same = ue || (jet ? row_data_equal(top_->jet_data, index, e.data)
+                           : row_data_equal(top_->cal_data, index, e.data));
+    if (e.campaign >= 0) campaign_record(e.campaign, ue, same);
     if (!e.ue) {
       check(corrected == e.corrected, cycle_, "%s port %d: corrected %d, expected %d", jet ? "JET" : "CAL",
             index, corrected, e.corrected);
-      bool same = true;
-      for (int b = 0; b < mem_model::kDataBits; b++) {
-        int base = index * mem_model::kDataBits + b;
-        int bit = jet ? (top_->jet_data[base / 32] >> (base % 32)) & 1
-                      : (top_->cal_data[base / 32] >> (base % 32)) & 1;
-        if (bit != mem_model::get_bit(e.data, b)) same = false;
-      }
       check(same, cycle_, "%s port %d: data differs from the model", jet ? "JET" : "CAL", index);
     }
     inline_checked_++;
@@ -392,6 +504,8 @@ void Bench::sample() {
     scrub_ue_pulses_[top_->scrub_ue_bank & 1]++;
     scrub_ue_read_cycle_[top_->scrub_ue_bank & 1] = cycle_ - kMemReadLatency;
   }
+  sample_scrub_probe();
+
   if (phase8_start) {
     phase8_starts_.push_back(cycle_);
     if (phase8_starts_.size() > 8) phase8_starts_.erase(phase8_starts_.begin());
@@ -1135,6 +1249,386 @@ void Bench::test_writeback_after_rmw() {
   hold_enable_ = hold;
 }
 
+// ---------------------------------------------------------------- 3-bit upset campaign
+
+// Row contents at a read. A whole-row backdoor read takes 256 DPI calls, so
+// during the campaign a row is taken to be its clean encode unless it holds an
+// upset of the batch, and the campaign checks every row in full now and then.
+Bits Bench::issue_raw(const RowRef& ref) {
+  if (!campaign_running_) return raw(ref);
+  auto it = campaign_index_.find(row_key(ref));
+  if (it == campaign_index_.end()) return clean_[ref.jet][ref.bank][ref.row];
+  const CampaignRow& row = campaign_rows_[it->second];
+  return holds_upset(row) ? row.injected : clean_[ref.jet][ref.bank][ref.row];
+}
+
+// A row read by the campaign's path while it still holds its upset
+int Bench::campaign_match(int path, const RowRef& ref, const Bits& now) {
+  if (path != campaign_path_) return -1;
+  auto it = campaign_index_.find(row_key(ref));
+  if (it == campaign_index_.end()) return -1;
+  const CampaignRow& row = campaign_rows_[it->second];
+  if (row.outcome >= 0 || now != row.injected) return -1;
+  return it->second;
+}
+
+void Bench::campaign_record(int index, bool ue, bool data_ok) {
+  CampaignRow& row = campaign_rows_[index];
+  if (row.outcome >= 0) return;
+  row.outcome = ue ? kDetected : data_ok ? kCorrected : kSilent;
+  row.read_cycle = cycle_;
+}
+
+// Scrub results from the slice decoders. The scrub UE port must agree with
+// them in every cycle.
+void Bench::sample_scrub_probe() {
+  int ue_count = 0;
+  for (int s = 0; s < pos_ + 2; s++) {
+    if (!port_bits(top_->probe_valid, s, 1)) continue;
+    bool ue = port_bits(top_->probe_ue, s, 1);
+    if (ue) ue_count++;
+    if (campaign_path_ != kPathScrub) continue;
+
+    bool jet = s >= pos_;
+    int bank = port_bits(top_->probe_bank, s, 1);
+    int sram_row = port_bits(top_->probe_row, 6 * s, 6);
+    RowRef ref = sram_ref(jet, bank, jet ? s - pos_ : s, sram_row);
+    if (campaign_index_.count(row_key(ref)) == 0) continue;
+
+    // No write reaches a shadow SRAM between a scrub read and its result.
+    Bits now = issue_raw(ref);
+    int index = campaign_match(kPathScrub, ref, now);
+    if (index < 0) continue;
+    RowCode::Damage hit = RowCode::damage(now, clean_[ref.jet][ref.bank][ref.row]);
+    bool corrected = port_bits(top_->probe_corrected, s, 1);
+    check(ue == hit.uncorrectable(), cycle_, "scrub of %s bank %d row %d: ue %d, expected %d", jet ? "JET" : "CAL",
+          bank, ref.row, ue, hit.uncorrectable());
+    if (!ue) {
+      check(corrected == !hit.clean(), cycle_, "scrub of %s bank %d row %d: corrected %d, expected %d",
+            jet ? "JET" : "CAL", bank, ref.row, corrected, !hit.clean());
+    }
+    bool same = ue || row_data_equal(top_->probe_data, s, model_[ref.jet][ref.bank][ref.row]);
+    campaign_record(index, ue, same);
+  }
+  check((ue_count > 0) == (top_->scrub_ue != 0), cycle_, "scrub UE port %d, %d slice decoders found a UE",
+        top_->scrub_ue, ue_count);
+}
+
+// Places the path's next shape and slot offset on free rows of one SRAM and
+// flips its three bits. Upsets of one batch never share a row.
+bool Bench::campaign_place(int path, int bank, std::vector<std::vector<char>>& used, int slice) {
+  long serial = campaign_serial_[path];
+  int shape = serial % kShapes;
+  int offset = (serial / kShapes) % kSlotOffsets;
+  int height = 1;
+  for (const auto& cell : kShape[shape].cells) height = std::max(height, cell[0] + 1);
+
+  int jet_span = path == kPathDatapath ? kPhases - 1 : jet_sram_rows_;
+  int cal_cells = pos_ * 8;
+  for (int attempt = 0; attempt < 32; attempt++) {
+    int pick = rng_() % (cal_cells + 2 * jet_span);
+    int jet = pick >= cal_cells;
+    int position = jet ? (pick - cal_cells) % 2 : pick % pos_;
+    if (slice >= 0) {
+      jet = slice >= pos_;
+      position = jet ? slice - pos_ : slice;
+    }
+    int low = jet && path == kPathDatapath ? jet_window_[position] : 0;
+    int span = jet ? jet_span : 8;
+    int first = low + static_cast<int>(rng_() % (span - height + 1));
+    std::vector<char>& rows_used = used[jet ? pos_ + position : position];
+    bool free = true;
+    for (int r = first; r < first + height; r++) free = free && !rows_used[r];
+    if (!free) continue;
+
+    int slot = rng_() % 28;
+    int column = 9 * slot + offset;
+    Upset upset{shape, offset, sram_id(sram_ref(jet, bank, position, first)), first,
+                static_cast<int>(campaign_rows_.size()), 0};
+    for (int r = first; r < first + height; r++) {
+      rows_used[r] = 1;
+      CampaignRow row{sram_ref(jet, bank, position, r), r, {}, Bits{}, -1, -1};
+      for (const auto& cell : kShape[shape].cells) {
+        if (first + cell[0] == r) row.bits.push_back(column + cell[1]);
+      }
+      for (int bit : row.bits) dct_sram_flip_bit(upset.sram_id, r, bit);
+      row.injected = raw(row.ref);
+      campaign_index_[row_key(row.ref)] = static_cast<int>(campaign_rows_.size());
+      campaign_rows_.push_back(row);
+    }
+    upset.rows_end = static_cast<int>(campaign_rows_.size());
+    upsets_.push_back(upset);
+    campaign_serial_[path]++;
+    return true;
+  }
+  return false;
+}
+
+void Bench::campaign_inject(int path, int bank, int limit) {
+  upsets_.clear();
+  campaign_rows_.clear();
+  campaign_index_.clear();
+  std::vector<std::vector<char>> used(pos_ + 2, std::vector<char>(jet_sram_rows_, 0));
+  campaign_path_ = path;
+  for (int n = 0; n < limit; n++) {
+    if (!campaign_place(path, bank, used)) break;
+  }
+}
+
+bool Bench::campaign_all_read() const {
+  for (const CampaignRow& row : campaign_rows_) {
+    if (row.outcome < 0) return false;
+  }
+  return true;
+}
+
+// A row repaired before its path read it gets its upset again.
+void Bench::campaign_reinject() {
+  for (const CampaignRow& row : campaign_rows_) {
+    if (row.outcome < 0 && !holds_upset(row)) {
+      write_raw(row.ref, row.injected);
+      reinjected_++;
+    }
+  }
+}
+
+// Tallies one upset, prints it if it passed silently and rewrites its rows
+void Bench::campaign_close(int path, const Upset& upset) {
+  int outcome = kCorrected;
+  bool read = true;
+  for (int i = upset.rows_begin; i < upset.rows_end; i++) {
+    read = read && campaign_rows_[i].outcome >= 0;
+    outcome = std::max(outcome, campaign_rows_[i].outcome);
+  }
+  check(read, cycle_, "%s: SRAM %d row %d, %s at offset %d was never read with its upset", kPathName[path],
+        upset.sram_id, upset.first_row, kShape[upset.shape].name, upset.offset);
+  if (read) tally_[path][upset.shape][upset.offset][outcome]++;
+  if (read && outcome == kSilent) {
+    std::printf("silent upset (%s, %s at offset %d):", kPathName[path], kShape[upset.shape].name, upset.offset);
+    for (int i = upset.rows_begin; i < upset.rows_end; i++) {
+      const CampaignRow& row = campaign_rows_[i];
+      std::printf(" SRAM %d row %d bits", upset.sram_id, row.sram_row);
+      for (int bit : row.bits) std::printf(" %d", bit);
+      std::printf(" (%s)%s", kOutcomeName[row.outcome], i + 1 < upset.rows_end ? "," : "");
+    }
+    std::printf("\n");
+  }
+  for (int i = upset.rows_begin; i < upset.rows_end; i++) {
+    const RowRef& ref = campaign_rows_[i].ref;
+    write_raw(ref, clean_[ref.jet][ref.bank][ref.row]);
+    auto it = campaign_index_.find(row_key(ref));
+    if (it != campaign_index_.end() && it->second == i) campaign_index_.erase(it);
+  }
+}
+
+void Bench::campaign_finish(int path) {
+  for (const Upset& upset : upsets_) campaign_close(path, upset);
+  upsets_.clear();
+  campaign_rows_.clear();
+  campaign_index_.clear();
+  campaign_path_ = -1;
+}
+
+// Upsets in the bank the datapath reads, injected in the first cycle of a
+// phase 8. Every CAL row is read in each crossing, and the JET ports read an
+// 8-row window of each position that holds the batch's JET upsets.
+void Bench::campaign_datapath_batch(long limit) {
+  while (!(running_ && phase_ == 8 && !previous_phase8_)) step();
+  for (int p = 0; p < 2; p++) jet_window_[p] = rng_() % (jet_sram_rows_ - (kPhases - 1) + 1);
+  campaign_inject(kPathDatapath, pointer_, limit);
+  for (int attempt = 0; attempt < 3 && !campaign_all_read(); attempt++) {
+    if (attempt > 0) {
+      campaign_reinject();
+      while (!(running_ && phase_ == 8 && !previous_phase8_)) step();
+    }
+    run_cycles(kPhases + kMemReadLatency);
+  }
+  campaign_finish(kPathDatapath);
+  // corrections of this batch are written back before the next one
+  run_crossings(2);
+}
+
+// Upsets in the shadow bank, which only the scrubber reads here. Each slice
+// walks its own rows, so each slice takes a new set of upsets as soon as its
+// last set was read and written back. Upsets go in during phase 4, when no
+// scrub read is in flight.
+void Bench::campaign_scrub(long planned) {
+  int bank = shadow();
+  int slices = pos_ + 2;
+  upsets_.clear();
+  campaign_rows_.clear();
+  campaign_index_.clear();
+  campaign_path_ = kPathScrub;
+  std::vector<std::vector<char>> used(slices, std::vector<char>(jet_sram_rows_, 0));
+  std::vector<std::vector<int>> active(slices);
+  std::vector<long> placed(slices, 0);
+  long bound = (4L * 2 * jet_sram_rows_ + 4) * kPhases;
+  while (true) {
+    wait_phase(4);
+    bool any = false;
+    for (int s = 0; s < slices; s++) {
+      bool read = true;
+      long last = 0;
+      for (int u : active[s]) {
+        for (int i = upsets_[u].rows_begin; i < upsets_[u].rows_end; i++) {
+          read = read && campaign_rows_[i].outcome >= 0;
+          last = std::max(last, campaign_rows_[i].read_cycle);
+        }
+      }
+      bool overdue = cycle_ - placed[s] > bound;
+      if (!active[s].empty() && ((read && cycle_ - last >= 2 * kPhases) || overdue)) {
+        // a correction is written back in the next phase 8, a UE row is left alone
+        for (int u : active[s]) {
+          for (int i = upsets_[u].rows_begin; i < upsets_[u].rows_end; i++) {
+            const CampaignRow& row = campaign_rows_[i];
+            if (row.outcome == kCorrected) {
+              check_raw(row.ref, "scrub correction");
+            } else if (row.outcome == kDetected) {
+              check(raw(row.ref) == row.injected, cycle_, "scrub of an uncorrectable %s row %d changed it",
+                    row.ref.jet ? "JET" : "CAL", row.ref.row);
+            }
+          }
+          campaign_close(kPathScrub, upsets_[u]);
+        }
+        active[s].clear();
+        std::fill(used[s].begin(), used[s].end(), 0);
+      }
+      while (active[s].empty() && campaign_serial_[kPathScrub] < planned) {
+        if (!campaign_place(kPathScrub, bank, used, s)) break;
+        active[s].push_back(static_cast<int>(upsets_.size()) - 1);
+        placed[s] = cycle_;
+        // fill the rest of the slice's rows
+        while (campaign_serial_[kPathScrub] < planned && campaign_place(kPathScrub, bank, used, s))
+          active[s].push_back(static_cast<int>(upsets_.size()) - 1);
+      }
+      any = any || !active[s].empty();
+    }
+    if (!any) break;
+    run_crossings(1);
+  }
+  upsets_.clear();
+  campaign_rows_.clear();
+  campaign_index_.clear();
+  campaign_path_ = -1;
+}
+
+// All seven words of one row over APB. A shadow-bank read goes through the
+// maintenance decoder, and with in_use set it is served by the slice decoder in
+// phase 8. A read counts only if the row held its upset before and after it.
+int Bench::campaign_apb_row(CampaignRow& row, bool in_use_path) {
+  const RowRef& ref = row.ref;
+  RowCode::Damage hit = RowCode::damage(row.injected, clean_[ref.jet][ref.bank][ref.row]);
+  for (int word = 0; word < mem_model::kApbWords; word++) {
+    Request done;
+    bool counted = false;
+    for (int attempt = 0; attempt < 4 && !counted; attempt++) {
+      if (!holds_upset(row)) {
+        write_raw(ref, row.injected);
+        reinjected_++;
+      }
+      Request r;
+      r.op = kOpRead;
+      r.ref = ref;
+      r.word = word;
+      r.force_in_use = in_use_path;
+      done = finish(r, 2000, "campaign table read");
+      counted = holds_upset(row);
+    }
+    check(counted, cycle_, "APB read of %s row %d word %d never found the row with its upset",
+          ref.jet ? "JET" : "CAL", ref.row, word);
+    if (!counted) return -1;
+    check(done.error == hit.uncorrectable(), cycle_, "APB read of %s bank %d row %d: error %d, expected %d",
+          ref.jet ? "JET" : "CAL", ref.bank, ref.row, done.error, hit.uncorrectable());
+    if (done.error) {
+      check(done.rdata == 0, cycle_, "APB read with SLVERR returned data 0x%08x", done.rdata);
+      return kDetected;
+    }
+    if (done.rdata != model_word(ref, word)) return kSilent;
+  }
+  return kCorrected;
+}
+
+void Bench::campaign_apb_upset(int path) {
+  campaign_inject(path, shadow(), 1);
+  for (CampaignRow& row : campaign_rows_) row.outcome = campaign_apb_row(row, path == kPathApbInUse);
+  campaign_finish(path);
+}
+
+void Bench::test_upset_campaign() {
+  bool hold = hold_enable_;
+  hold_enable_ = false;
+  fill_backdoor(shadow());
+  swap_banks();
+  fill_backdoor(shadow());
+
+  long planned[kPaths] = {kCampaignDatapath, kCampaignScrub, kCampaignApbShadow, kCampaignApbInUse};
+  const char* divide_arg = context_->commandArgsPlusMatch("campaign_divide=");
+  long divide = divide_arg[0] ? std::atol(divide_arg + std::strlen("+campaign_divide=")) : 1;
+  for (long& count : planned) count /= std::max(1L, divide);
+  campaign_running_ = true;
+  long batches = 0;
+  auto started = std::chrono::steady_clock::now();
+  for (int path = 0; path < kPaths; path++) {
+    while (campaign_serial_[path] < planned[path]) {
+      long left = planned[path] - campaign_serial_[path];
+      if (path == kPathDatapath) {
+        campaign_datapath_batch(left);
+      } else if (path == kPathScrub) {
+        campaign_scrub(planned[path]);
+      } else {
+        campaign_apb_upset(path);
+      }
+      if (++batches % 256 == 0) check_all_clean("between campaign batches");
+    }
+    std::printf("%s: %ld upsets by cycle %ld, %.1f s\n", kPathName[path], campaign_serial_[path], cycle_,
+                std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count());
+  }
+  campaign_running_ = false;
+  run_crossings(2);
+  check_all_clean("after the upset campaign");
+  hold_enable_ = hold;
+
+  // results by path
+  long total = 0, silent = 0;
+  bool every_path = true;
+  std::printf("%-18s %8s %10s %9s %7s\n", "read path", "upsets", "corrected", "detected", "silent");
+  for (int path = 0; path < kPaths; path++) {
+    long count[kOutcomes] = {};
+    for (int shape = 0; shape < kShapes; shape++)
+      for (int offset = 0; offset < kSlotOffsets; offset++)
+        for (int outcome = 0; outcome < kOutcomes; outcome++) count[outcome] += tally_[path][shape][offset][outcome];
+    long upsets = count[kCorrected] + count[kDetected] + count[kSilent];
+    std::printf("%-18s %8ld %10ld %9ld %7ld\n", kPathName[path], upsets, count[kCorrected], count[kDetected],
+                count[kSilent]);
+    check(upsets == planned[path] && upsets > 0, cycle_, "%s: %ld upsets classified, %ld planned", kPathName[path],
+          upsets, planned[path]);
+    every_path = every_path && upsets == planned[path] && upsets > 0;
+    total += upsets;
+    silent += count[kSilent];
+  }
+
+  // results by shape and offset within the 9-bit slot, all paths
+  std::printf("%-24s %6s %8s %10s %9s %7s\n", "shape", "offset", "upsets", "corrected", "detected", "silent");
+  for (int shape = 0; shape < kShapes; shape++) {
+    for (int offset = 0; offset < kSlotOffsets; offset++) {
+      long count[kOutcomes] = {};
+      for (int path = 0; path < kPaths; path++)
+        for (int outcome = 0; outcome < kOutcomes; outcome++) count[outcome] += tally_[path][shape][offset][outcome];
+      std::printf("%-24s %6d %8ld %10ld %9ld %7ld\n", kShape[shape].name, offset,
+                  count[kCorrected] + count[kDetected] + count[kSilent], count[kCorrected], count[kDetected],
+                  count[kSilent]);
+    }
+  }
+  std::printf("rows given their upset again after a repair by another reader: %ld\n", reinjected_);
+
+  double rate = total ? 100.0 * silent / total : 100.0;
+  bool under = total > 0 && silent * 1000 < total;
+  std::printf("3-bit clustered upsets passing silently through dct_mem: %ld of %ld (%.4f%%), limit under 0.1%%\n",
+              silent, total, rate);
+  check(under, cycle_, "silent upsets at or over 0.1%%");
+  check(every_path, cycle_, "every read path classified its planned upsets");
+}
+
 bool Bench::run_selected() {
   reset(5);
   while (!running_) step();
@@ -1146,6 +1640,8 @@ bool Bench::run_selected() {
     test_walk_back_to_back();
   } else if (selected_ == "mem_writeback_after_rmw") {
     test_writeback_after_rmw();
+  } else if (selected_ == "mem_upset_campaign") {
+    test_upset_campaign();
   } else {
     std::printf("unknown test %s\n", selected_.c_str());
     return false;
