@@ -369,7 +369,7 @@ review column refers to the rows of the design review table.
        read-only registers, word 7 of a row and unmapped addresses, range
        errors of ORBIT_LEN and PHI_OFFSET, bad CFG_CTRL commands
      - none
-     - full
+     - full, CORE 8
    * - ``top_commit_fail``
      - Wrong checksum (MISMATCH), current orbit as target (PAST), CANCEL,
        resync during a commit (RESYNC) and relock, then a good commit

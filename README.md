@@ -106,7 +106,7 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | Bank swap atomic, drain of 9 crossings | proved | proved without a bound (abc pdr) | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 22 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder): 21 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Mutants | 30 across the units, every one killed or proved equivalent | 25 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums): 24 killed, 1 proved equivalent with eqy, none waived; m25 to m27 were run on their own, on the CORE 8 testbench | `make mutants` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -142,7 +142,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
-| Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
+| Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
 | CI takes well over ten minutes | each top-level testbench build takes 15 to 20 minutes of C++ compilation; the three builds run in parallel |
