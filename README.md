@@ -101,11 +101,12 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
 | 9 x 9 jet window sums against NumPy | exact | exact (1,933 jets; 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
+| 3-bit clustered upsets passing silently through dct_mem (datapath ports, scrubber, table reads) | under 0.1% of 100,000 | 0 of 100,602 at CORE 8 (89,100 through the datapath ports, 10,800 through the scrubber, 702 through table reads); 1,814 detected, the rest corrected | `make test` (`mem_upsets_core8`) |
 | Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols) | `make formal` (`formal-codec`) |
 | Bank swap atomic, drain of 9 crossings | proved | proved without a bound (abc pdr) | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 22 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder): 21 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Mutants | 30 across the units, every one killed or proved equivalent | 25 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums): 24 killed, 1 proved equivalent with eqy, none waived; m25 to m27 were run on their own, on the CORE 8 testbench | `make mutants` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -142,7 +143,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | `top_skew_core8` fails | at CORE 8 some frames after a later bring-up of the skew test leave 43 cycles after their last input word instead of 72; the same test passes on the full build |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
-| Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
+| Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
 | CI takes well over ten minutes | each top-level testbench build takes 15 to 20 minutes of C++ compilation; the three builds run in parallel |
