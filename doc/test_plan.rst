@@ -259,8 +259,8 @@ commits, table upsets and APB responses) run on the CORE 8 build, whose
 16 x 16 grid and 16 lanes simulate two to three times faster. The RTL they reach is
 the same, because only the number of towers, lanes and table slices changes
 with CORE. The lite build keeps its own lane error and reset tests on 36
-lanes. ``top_skew`` runs on both the full and the CORE 8 build, because it
-fails at CORE 8 (see the known issues in the README).
+lanes. ``top_skew`` runs on both the full and the CORE 8 build, so that the
+lock at every skew pattern is checked on 36 and on 16 lanes.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +309,7 @@ fails at CORE 8 (see the known issues in the README).
    * - ``top_skew``
      - Lock with all skews 0, all 4, mixed and random, each after a reset
      - none
-     - full, CORE 8 (known issue)
+     - full, CORE 8
    * - ``top_lane_slip``
      - Lock with skews 0 to 2, one lane slips to 4 before a BC0, a second
        lane later, both relock, data correct and latency still 72

@@ -33,6 +33,9 @@ void find_phase0(Bench& bench) {
 
 void bring_up(Bench& bench, uint32_t orbit_len, const std::function<int(int)>& skew) {
   find_phase0(bench);
+  // Stop the lanes of an earlier bring-up before the reset. A BC0 of theirs in
+  // the first cycles after the clear would lock the block to the old schedule.
+  bench.lanes().stop();
   bench.reset();
   bench.write(DCT_REG_ORBIT_LEN, orbit_len);
   for (int l = 0; l < bench.lanes().lanes(); ++l) {

@@ -141,7 +141,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
-| `top_skew_core8` fails | at CORE 8 some frames after a later bring-up of the skew test leave 43 cycles after their last input word instead of 72; the same test passes on the full build |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
 | Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
