@@ -88,7 +88,55 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
 | `make model` | Murphi model of the table access protocol (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make coverage` | line, branch and cover point coverage of every top-level test, merged over the full, lite and CORE 8 builds (see Coverage below) |
 | `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
+
+`JOBS` sets the compile and test jobs (default: all cores). The top-level
+testbench builds (`build/tb-full`, `build/tb-lite`, `build/tb-core8`) run
+Verilator with `--unroll-count 16` and `-fno-reorder` and compile the
+generated C++ at `-O1`, which cut a full build from 243 s of Verilator and
+171 MB of C++ to 68 s and 54 MB. A single test runs as, for example,
+`build/tb-core8/Vdct_tb +test=top_rollback +seed=16`.
+
+### Coverage
+
+`make coverage` builds the three testbenches again with `--coverage-line` and
+`--coverage-user` (`build/cov-*`), runs every top-level test of
+`dv/tests.list` on them, merges the data with `verilator_coverage` and reports
+it per RTL file with `dv/scripts/coverage.py`. Verilator has no separate
+branch option. Its line coverage counts a point at the start of every
+statement block and at each arm of `if`, `else if`, `else` and `case`
+(reported as lines), and a taken and a not-taken point for an `if` without
+`else` (reported as branches). A point counts as hit when any instance in any
+build reached it. The target is 90% for lines and for branches alike. Every
+cover property of `rtl/check/dct_cover.sv`, which is bound into `dct_top` and
+names the test plan case that must reach it, is reported as hit or missed,
+and a missed one fails the target. Exclusions are listed with their reasons
+in `dv/coverage/exclusions.tsv`. The unit tests do not add to the figures.
+
+### Run times
+
+Measured with `JOBS=2` and `taskset -c` on two cores of the shared
+development machine (8 cores), while other builds kept its load between 17
+and 24, so every process got a fraction of a core. The wall times are
+therefore two to four times what an idle two-core machine needs, and the CPU
+time is the better guide. Targets that did not finish in the measuring
+window are given by their parts.
+
+| Target or part | Wall time | CPU time |
+| --- | ---: | ---: |
+| `make lint` (both builds side by side) | 379 s | 265 s |
+| `make elab` (stops at the full build, which fails) | 148 s | 101 s |
+| full testbench build: Verilator, C++, link | not timed whole | 69 + 321 + 35 s |
+| CORE 8 testbench build | 402 s | 220 s |
+| CORE 8 coverage build | 1,045 s | 314 s |
+| the 20 CORE 8 tests, coverage build | 74 s | 101 s |
+| one full-build test (`top_smoke`, `top_latency`, `top_commit_random` with 40 commits) | | 5, 10, about 80 s (160 s measured at -Os) |
+| `make test`, `make formal`, `make mutants`, `make coverage` whole | not finished | |
+
+Before the build settings changed, Verilator alone took 243 s of CPU on the
+full build and wrote 171 MB of C++ (54 MB now), and the last clean-clone CI
+run took 2,821 s on 8 cores.
 
 ## Measured results
 
@@ -141,11 +189,11 @@ reedsolo and galois check the codec, NumPy the sums.
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | `top_skew_core8` fails | at CORE 8 some frames after a later bring-up of the skew test leave 43 cycles after their last input word instead of 72; the same test passes on the full build |
-| Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
-| Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
+| `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
+| Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build (a CORE 8 build now takes about 220 s of CPU), so their shares are not drawn yet |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
-| CI takes well over ten minutes | each top-level testbench build takes 15 to 20 minutes of C++ compilation; the three builds run in parallel |
+| CI takes more than half an hour on two cores | the top-level tests, the mutant builds and the three testbench builds dominate (see Run times) |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
 | The swap proof does not cover the bank tag inside dct_cal | not attempted; the tag is checked by the dct_cal checker in simulation |
