@@ -154,6 +154,7 @@ run took 2,821 s on 8 cores.
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 22 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder): 21 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | CORE 8 tests only so far: lines 95.9% (631 of 658 points), branches 97.1% (699 of 720), 39 of 43 cover points hit; the four missed ones (lane lost while armed or draining, commit during the drain, a jet in every slot) are reached only by full-build tests | the steps of `make coverage` on the CORE 8 rows of its manifest |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -190,6 +191,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | `top_skew_core8` fails | at CORE 8 some frames after a later bring-up of the skew test leave 43 cycles after their last input word instead of 72; the same test passes on the full build |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
+| Coverage over the whole test list is not measured yet | the full and lite coverage builds did not finish on the loaded machine in the measuring window; the figures so far come from the CORE 8 tests alone |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build (a CORE 8 build now takes about 220 s of CPU), so their shares are not drawn yet |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
