@@ -126,13 +126,15 @@ window are given by their parts.
 | Target or part | Wall time | CPU time |
 | --- | ---: | ---: |
 | `make lint` (both builds side by side) | 379 s | 265 s |
-| `make elab` (stops at the full build, which fails) | 148 s | 101 s |
+| `make elab`, full build (fails, see the known issues) | 148 s | 101 s |
+| `make elab`, lite build (fails likewise) | 160 s | 75 s |
+| `make formal` (sby runs up to 4 engines on the two cores) | 2,737 s | 885 s |
 | full testbench build: Verilator, C++, link | not timed whole | 69 + 321 + 35 s |
 | CORE 8 testbench build | 402 s | 220 s |
 | CORE 8 coverage build | 1,045 s | 314 s |
 | the 20 CORE 8 tests, coverage build | 74 s | 101 s |
 | one full-build test (`top_smoke`, `top_latency`, `top_commit_random` with 40 commits) | | 5, 10, about 80 s (160 s measured at -Os) |
-| `make test`, `make formal`, `make mutants`, `make coverage` whole | not finished | |
+| `make test`, `make mutants`, `make coverage` whole | not finished | |
 
 Before the build settings changed, Verilator alone took 243 s of CPU on the
 full build and wrote 171 MB of C++ (54 MB now), and the last clean-clone CI
@@ -190,6 +192,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | `top_skew_core8` fails | at CORE 8 some frames after a later bring-up of the skew test leave 43 cycles after their last input word instead of 72; the same test passes on the full build |
+| `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
+| `top_apb_timing` fails | a register access at 0x0300 (the monitor window) takes 3 wait states where the test expects one; seen on the full and the CORE 8 build since the monitor and spy windows were added |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage over the whole test list is not measured yet | the full and lite coverage builds did not finish on the loaded machine in the measuring window; the figures so far come from the CORE 8 tests alone |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build (a CORE 8 build now takes about 220 s of CPU), so their shares are not drawn yet |
