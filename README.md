@@ -131,8 +131,8 @@ window are given by their parts.
 | `make formal` (sby runs up to 4 engines on the two cores) | 2,737 s | 885 s |
 | full testbench build: Verilator, C++, link | not timed whole | 69 + 321 + 35 s |
 | CORE 8 testbench build | 402 s | 220 s |
-| CORE 8 coverage build | 1,045 s | 314 s |
-| the 20 CORE 8 tests, coverage build | 74 s | 101 s |
+| coverage builds: CORE 8, then full and lite side by side | 1,045 s, 1,976 s | 314 s, 1,065 s |
+| coverage runs: the 20 CORE 8 tests (3 jobs), the 21 full and lite tests (5 jobs) | 74 s, 236 s | 101 s, 701 s |
 | one full-build test (`top_smoke`, `top_latency`, `top_commit_random` with 40 commits) | | 5, 10, about 80 s (160 s measured at -Os) |
 | `make test`, `make mutants`, `make coverage` whole | not finished | |
 
@@ -156,7 +156,7 @@ run took 2,821 s on 8 cores.
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 22 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder): 21 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | CORE 8 tests only so far: lines 95.9% (631 of 658 points), branches 97.1% (699 of 720), 39 of 43 cover points hit; the four missed ones (lane lost while armed or draining, commit during the drain, a jet in every slot) are reached only by full-build tests | the steps of `make coverage` on the CORE 8 rows of its manifest |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds; 41 of 43 cover points hit, missed: a lane lost while the old bank drains, and a commit requested during the drain | the steps of `make coverage` (coverage builds, its manifest, its report), run in two parts |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -195,7 +195,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
 | `top_apb_timing` fails | a register access at 0x0300 (the monitor window) takes 3 wait states where the test expects one; seen on the full and the CORE 8 build since the monitor and spy windows were added |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
-| Coverage over the whole test list is not measured yet | the full and lite coverage builds did not finish on the loaded machine in the measuring window; the figures so far come from the CORE 8 tests alone |
+| `make coverage` fails on two missed cover points | no test loses a lane while the old bank drains after a swap, and no test requests a commit while the drain is still running (`c_lane_lost_while_draining`, `c_commit_during_drain`) |
+| Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build (a CORE 8 build now takes about 220 s of CPU), so their shares are not drawn yet |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
