@@ -125,7 +125,7 @@ window are given by their parts.
 
 | Target or part | Wall time | CPU time |
 | --- | ---: | ---: |
-| `make lint` (both builds side by side) | 379 s | 265 s |
+| `make lint` (both builds side by side) | 302 s | 230 s |
 | `make elab`, full build (fails, see the known issues) | 148 s | 101 s |
 | `make elab`, lite build (fails likewise) | 160 s | 75 s |
 | `make formal` (sby runs up to 4 engines on the two cores) | 2,737 s | 885 s |
