@@ -88,7 +88,57 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
 | `make model` | Murphi model of the table access protocol (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make coverage` | line, branch and cover point coverage of every top-level test, merged over the full, lite and CORE 8 builds (see Coverage below) |
 | `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
+
+`JOBS` sets the compile and test jobs (default: all cores). The top-level
+testbench builds (`build/tb-full`, `build/tb-lite`, `build/tb-core8`) run
+Verilator with `--unroll-count 16` and `-fno-reorder` and compile the
+generated C++ at `-O1`, which cut a full build from 243 s of Verilator and
+171 MB of C++ to 68 s and 54 MB. A single test runs as, for example,
+`build/tb-core8/Vdct_tb +test=top_rollback +seed=16`.
+
+### Coverage
+
+`make coverage` builds the three testbenches again with `--coverage-line` and
+`--coverage-user` (`build/cov-*`), runs every top-level test of
+`dv/tests.list` on them, merges the data with `verilator_coverage` and reports
+it per RTL file with `dv/scripts/coverage.py`. Verilator has no separate
+branch option. Its line coverage counts a point at the start of every
+statement block and at each arm of `if`, `else if`, `else` and `case`
+(reported as lines), and a taken and a not-taken point for an `if` without
+`else` (reported as branches). A point counts as hit when any instance in any
+build reached it. The target is 90% for lines and for branches alike. Every
+cover property of `rtl/check/dct_cover.sv`, which is bound into `dct_top` and
+names the test plan case that must reach it, is reported as hit or missed,
+and a missed one fails the target. Exclusions are listed with their reasons
+in `dv/coverage/exclusions.tsv`. The unit tests do not add to the figures.
+
+### Run times
+
+Measured with `JOBS=2` and `taskset -c` on two cores of the shared
+development machine (8 cores), while other builds kept its load between 17
+and 24, so every process got a fraction of a core. The wall times are
+therefore two to four times what an idle two-core machine needs, and the CPU
+time is the better guide. Targets that did not finish in the measuring
+window are given by their parts.
+
+| Target or part | Wall time | CPU time |
+| --- | ---: | ---: |
+| `make lint` (both builds side by side) | 302 s | 230 s |
+| `make elab`, full build (fails, see the known issues) | 148 s | 101 s |
+| `make elab`, lite build (fails likewise) | 160 s | 75 s |
+| `make formal` (sby runs up to 4 engines on the two cores) | 2,737 s | 885 s |
+| full testbench build: Verilator, C++, link | not timed whole | 69 + 321 + 35 s |
+| CORE 8 testbench build | 402 s | 220 s |
+| coverage builds: CORE 8, then full and lite side by side | 1,045 s, 1,976 s | 314 s, 1,065 s |
+| coverage runs: the 20 CORE 8 tests (3 jobs), the 21 full and lite tests (5 jobs) | 74 s, 236 s | 101 s, 701 s |
+| one full-build test (`top_smoke`, `top_latency`, `top_commit_random` with 40 commits) | | 5, 10, about 80 s (160 s measured at -Os) |
+| `make test`, `make mutants`, `make coverage` whole | not finished | |
+
+Before the build settings changed, Verilator alone took 243 s of CPU on the
+full build and wrote 171 MB of C++ (54 MB now), and the last clean-clone CI
+run took 2,821 s on 8 cores.
 
 ## Measured results
 
@@ -107,6 +157,7 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 25 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums): 24 killed, 1 proved equivalent with eqy, none waived; m25 to m27 were run on their own, on the CORE 8 testbench | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds; 41 of 43 cover points hit, missed: a lane lost while the old bank drains, and a commit requested during the drain | the steps of `make coverage` (coverage builds, its manifest, its report), run in two parts |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -141,11 +192,15 @@ reedsolo and galois check the codec, NumPy the sums.
 | Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
-| Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
 | Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
+| `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
+| `top_apb_timing` fails | a register access at 0x0300 (the monitor window) takes 3 wait states where the test expects one; seen on the full and the CORE 8 build since the monitor and spy windows were added |
+| `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
+| `make coverage` fails on two missed cover points | no test loses a lane while the old bank drains after a swap, and no test requests a commit while the drain is still running (`c_lane_lost_while_draining`, `c_commit_during_drain`) |
+| Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
-| CI takes well over ten minutes | each top-level testbench build takes 15 to 20 minutes of C++ compilation; the three builds run in parallel |
+| CI takes more than half an hour on two cores | the top-level tests, the mutant builds and the three testbench builds dominate (see Run times) |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
 | The swap proof does not cover the bank tag inside dct_cal | not attempted; the tag is checked by the dct_cal checker in simulation |
