@@ -1,8 +1,9 @@
-// Top-12 sorter. Jets and e/gamma candidates go through separate pipelined sorting
-// networks keyed by valid, ET and the inverted slot number, so the order is total and
-// equal ET goes to the lower slot. The e/gamma list is ready a few crossings before
-// the jets, so it waits in a small buffer keyed by BCN and joins the jet list of the
-// same crossing on the way out.
+// Top-12 sorter. Jets go through a pipelined sorting network keyed by valid, ET and the
+// inverted slot number, so the order is total and equal ET goes to the lower slot. The
+// e/gamma slots are taken in eight chunks of ascending slot number while dct_egm holds
+// them, each chunk is sorted by a small network and merged into a running top-12 list.
+// The finished list waits a fixed number of crossings and joins the jet list of the
+// same crossing on the way out, because both finders run on the same fixed schedule.
 module dct_srt
   import dct_pkg::*;
 #(
@@ -29,11 +30,27 @@ module dct_srt
   localparam int JET_N = (JET_SLOTS > 16) ? 1 << $clog2(JET_SLOTS) : 16;
   localparam int JET_SLOT_W = $clog2(JET_N);
   localparam int JET_OUTPUTS = (JET_N < TOP_N) ? JET_N : TOP_N;
-  localparam int EG_N = 1 << $clog2(EG_SLOTS);
-  localparam int EG_SLOT_W = $clog2(EG_N);
-  localparam int EG_OUTPUTS = (EG_N < TOP_N) ? EG_N : TOP_N;
-  localparam int LIST_SLOTS = 4;
-  localparam int LIST_W = $clog2(LIST_SLOTS);
+  localparam int JET_LOG_N = $clog2(JET_N);
+  localparam int JET_STAGES = (JET_LOG_N * (JET_LOG_N + 1) / 2 + 1) / 2;
+
+  // e/gamma chunks, eight per crossing
+  localparam int EG_CHUNKS = 8;
+  localparam int EG_CHUNK_W = $clog2(EG_CHUNKS);
+  localparam int EG_CHUNK = EG_SLOTS / EG_CHUNKS;
+  localparam int EG_LOG_N = $clog2(EG_CHUNK);
+  localparam int EG_RANK_W = (EG_CHUNK > 1) ? EG_LOG_N : 1;
+  localparam int EG_LAYERS_PER_STAGE = 3;
+  localparam int EG_STAGES =
+      (EG_LOG_N * (EG_LOG_N + 1) / 2 + EG_LAYERS_PER_STAGE - 1) / EG_LAYERS_PER_STAGE;
+
+  // egm_srt_valid to jet_all_valid of the same crossing, set by the schedules of dct_egm
+  // and dct_jet. The checker asserts it, so a schedule change shows up there.
+  localparam int EG_JET_SKEW = (CORE == 16) ? 21 : 13;
+
+  // The list is complete EG_DONE cycles after egm_srt_valid and is read with the jet
+  // list, so it waits in EG_HOLDS registers that each keep it for one crossing.
+  localparam int EG_DONE = EG_CHUNKS + EG_STAGES;
+  localparam int EG_HOLDS = (EG_JET_SKEW + JET_STAGES - EG_DONE - 1) / PHASES + 1;
 
   typedef struct packed {
     logic valid;
@@ -46,20 +63,24 @@ module dct_srt
   typedef struct packed {
     logic valid;
     logic [EG_ET_W-1:0] et;
-    logic [EG_SLOT_W-1:0] slot_rank;
+    logic [EG_RANK_W-1:0] slot_rank;
     logic fg;
     logic iso;
     logic [3:0] phi;
     logic [3:0] eta;
   } eg_entry_t;
 
-  localparam int JET_KEY_W = 1 + JET_ET_W + JET_SLOT_W;
-  localparam int EG_KEY_W = 1 + EG_ET_W + EG_SLOT_W;
-
   typedef struct packed {
-    logic valid;
-    logic [BCN_W-1:0] bcn;
+    logic first;
+    logic last;
   } eg_tag_t;
+
+  localparam int JET_KEY_W = 1 + JET_ET_W + JET_SLOT_W;
+  localparam int EG_KEY_W = 1 + EG_ET_W + EG_RANK_W;
+
+  if (EG_JET_SKEW + JET_STAGES <= EG_DONE) begin : g_schedule_error
+    $error("dct_srt: the e/gamma list must be complete before the jet list");
+  end
 
   // Jet network
   jet_entry_t [JET_N-1:0] jet_entries;
@@ -117,106 +138,184 @@ module dct_srt
   dct_eg_cand_t [TOP_N-1:0] eg_list;
 
   if (EGM_EN) begin : g_egm
-    eg_entry_t [EG_N-1:0] eg_entries;
+    // Chunk sequence, started by the hand-off of dct_egm
+    logic                  srt_srt_chunk_active;
+    logic [EG_CHUNK_W-1:0] srt_srt_chunk_index;
+    logic                  chunk_read;
+    logic [EG_CHUNK_W-1:0] chunk_index;
+
+    assign chunk_read  = egm_srt_valid || srt_srt_chunk_active;
+    assign chunk_index = egm_srt_valid ? '0 : srt_srt_chunk_index;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        srt_srt_chunk_active <= 1'b0;
+        srt_srt_chunk_index  <= '0;
+      end else if (chunk_read) begin
+        srt_srt_chunk_active <= chunk_index != EG_CHUNK_W'(EG_CHUNKS - 1);
+        srt_srt_chunk_index  <= chunk_index + 1'b1;
+      end
+    end
+
+    // Chunk entries, invalid slots as zero
+    eg_entry_t [EG_CHUNK-1:0] chunk_entries;
 
     always_comb begin
-      for (int slot = 0; slot < EG_N; slot++) begin
-        eg_entries[slot] = '0;
-        eg_entries[slot].slot_rank = ~EG_SLOT_W'(slot);
-        if (slot < EG_SLOTS) begin
-          eg_entries[slot].valid = egm_srt_cands[slot].valid;
-          eg_entries[slot].et = egm_srt_cands[slot].et;
-          eg_entries[slot].fg = egm_srt_cands[slot].fg;
-          eg_entries[slot].iso = egm_srt_cands[slot].iso;
-          eg_entries[slot].phi = egm_srt_cands[slot].phi;
-          eg_entries[slot].eta = egm_srt_cands[slot].eta;
+      for (int entry = 0; entry < EG_CHUNK; entry++) begin
+        dct_eg_cand_t cand;
+        cand = '0;
+        for (int chunk = 0; chunk < EG_CHUNKS; chunk++) begin
+          if (chunk_index == EG_CHUNK_W'(chunk)) begin
+            cand = egm_srt_cands[chunk*EG_CHUNK+entry];
+          end
+        end
+        chunk_entries[entry] = '0;
+        chunk_entries[entry].slot_rank = ~EG_RANK_W'(entry);
+        if (cand.valid) begin
+          chunk_entries[entry].valid = 1'b1;
+          chunk_entries[entry].et = cand.et;
+          chunk_entries[entry].fg = cand.fg;
+          chunk_entries[entry].iso = cand.iso;
+          chunk_entries[entry].phi = cand.phi;
+          chunk_entries[entry].eta = cand.eta;
         end
       end
     end
 
-    eg_tag_t                    eg_tag;
-    logic                       net_srt_eg_valid;
-    eg_entry_t [EG_OUTPUTS-1:0] net_srt_eg_entries;
-    eg_tag_t                    net_srt_eg_tag;
+    logic                     srt_net_chunk_valid_s0;
+    eg_entry_t [EG_CHUNK-1:0] srt_net_chunk_s0;
+    eg_tag_t                  srt_net_chunk_tag_s0;
 
-    assign eg_tag.valid = egm_srt_xing.valid;
-    assign eg_tag.bcn   = egm_srt_xing.bcn;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        srt_net_chunk_valid_s0 <= 1'b0;
+      end else if (chunk_read || srt_net_chunk_valid_s0) begin
+        srt_net_chunk_valid_s0 <= chunk_read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (chunk_read) begin
+        srt_net_chunk_s0 <= chunk_entries;
+        srt_net_chunk_tag_s0.first <= chunk_index == '0;
+        srt_net_chunk_tag_s0.last <= chunk_index == EG_CHUNK_W'(EG_CHUNKS - 1);
+      end
+    end
+
+    // Chunk sort
+    logic                     net_srt_eg_valid;
+    eg_entry_t [EG_CHUNK-1:0] net_srt_eg_entries;
+    eg_tag_t                  net_srt_eg_tag;
 
     dct_srt_net #(
-        .N      (EG_N),
-        .ENTRY_W($bits(eg_entry_t)),
-        .KEY_W  (EG_KEY_W),
-        .OUTPUTS(EG_OUTPUTS),
-        .TAG_W  ($bits(eg_tag_t))
+        .N               (EG_CHUNK),
+        .ENTRY_W         ($bits(eg_entry_t)),
+        .KEY_W           (EG_KEY_W),
+        .OUTPUTS         (EG_CHUNK),
+        .TAG_W           ($bits(eg_tag_t)),
+        .LAYERS_PER_STAGE(EG_LAYERS_PER_STAGE)
     ) u_net_eg (
         .clk               (clk),
         .rst_n             (rst_n),
-        .srt_net_valid_s0  (egm_srt_valid),
-        .srt_net_entries_s0(eg_entries),
-        .srt_net_tag_s0    (eg_tag),
+        .srt_net_valid_s0  (srt_net_chunk_valid_s0),
+        .srt_net_entries_s0(srt_net_chunk_s0),
+        .srt_net_tag_s0    (srt_net_chunk_tag_s0),
         .net_srt_valid     (net_srt_eg_valid),
         .net_srt_entries   (net_srt_eg_entries),
         .net_srt_tag       (net_srt_eg_tag)
     );
 
-    // Sorted lists by BCN. Four slots cover a skew of three crossings between the
-    // e/gamma and jet results, and the newest match wins so that a list left over
-    // from before a resync can't shadow a fresh one with the same BCN.
-    logic         [LIST_SLOTS-1:0]            srt_srt_list_used;
-    logic         [LIST_SLOTS-1:0][BCN_W-1:0] srt_srt_list_bcn;
-    dct_eg_cand_t [LIST_SLOTS-1:0][TOP_N-1:0] srt_srt_list_cands;
-    logic         [    LIST_W-1:0]            srt_srt_list_write;
+    // Merge into the running list. Every list entry comes from a lower slot than every
+    // chunk entry, so ties go to the list and the keys compare valid and ET only. Both
+    // sides are sorted, so an entry moves down by the number of entries of the other
+    // side ahead of it, and that number is where a thermometer code steps.
+    dct_eg_cand_t [   TOP_N-1:0]               srt_srt_run_list;
+    dct_eg_cand_t [   TOP_N-1:0]               run_list;
+    dct_eg_cand_t [EG_CHUNK-1:0]               chunk_list;
+    logic         [   TOP_N-1:0][EG_CHUNK-1:0] chunk_ahead;
+    dct_eg_cand_t [   TOP_N-1:0]               merged_list;
 
-    logic                                     list_store;
-    dct_eg_cand_t [     TOP_N-1:0]            list_cands;
-
-    assign list_store = net_srt_eg_valid && net_srt_eg_tag.valid;
+    assign run_list = net_srt_eg_tag.first ? '0 : srt_srt_run_list;
 
     always_comb begin
-      list_cands = '0;
-      for (int rank = 0; rank < EG_OUTPUTS; rank++) begin
-        if (net_srt_eg_entries[rank].valid) begin
-          list_cands[rank].valid = 1'b1;
-          list_cands[rank].fg = net_srt_eg_entries[rank].fg;
-          list_cands[rank].iso = net_srt_eg_entries[rank].iso;
-          list_cands[rank].phi = net_srt_eg_entries[rank].phi;
-          list_cands[rank].eta = net_srt_eg_entries[rank].eta;
-          list_cands[rank].et = net_srt_eg_entries[rank].et;
+      for (int entry = 0; entry < EG_CHUNK; entry++) begin
+        chunk_list[entry].valid = net_srt_eg_entries[entry].valid;
+        chunk_list[entry].fg = net_srt_eg_entries[entry].fg;
+        chunk_list[entry].iso = net_srt_eg_entries[entry].iso;
+        chunk_list[entry].phi = net_srt_eg_entries[entry].phi;
+        chunk_list[entry].eta = net_srt_eg_entries[entry].eta;
+        chunk_list[entry].et = net_srt_eg_entries[entry].et;
+      end
+      for (int rank = 0; rank < TOP_N; rank++) begin
+        for (int entry = 0; entry < EG_CHUNK; entry++) begin
+          chunk_ahead[rank][entry] = {chunk_list[entry].valid, chunk_list[entry].et} >
+              {run_list[rank].valid, run_list[rank].et};
         end
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        srt_srt_list_used  <= '0;
-        srt_srt_list_write <= '0;
-      end else if (list_store) begin
-        srt_srt_list_used[srt_srt_list_write] <= 1'b1;
-        srt_srt_list_write <= srt_srt_list_write + 1'b1;
+    always_comb begin
+      merged_list = '0;
+      for (int rank = 0; rank < TOP_N; rank++) begin
+        for (int index = 0; index <= rank; index++) begin
+          int ahead;
+          ahead = rank - index;
+          if (ahead <= EG_CHUNK && (ahead == 0 || chunk_ahead[index][ahead-1]) &&
+              (ahead == EG_CHUNK || !chunk_ahead[index][ahead])) begin
+            merged_list[rank] = merged_list[rank] | run_list[index];
+          end
+          if (index < EG_CHUNK && (ahead == 0 || !chunk_ahead[ahead-1][index]) &&
+              chunk_ahead[ahead][index]) begin
+            merged_list[rank] = merged_list[rank] | chunk_list[index];
+          end
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (list_store) begin
-        srt_srt_list_bcn[srt_srt_list_write]   <= net_srt_eg_tag.bcn;
-        srt_srt_list_cands[srt_srt_list_write] <= list_cands;
+      if (net_srt_eg_valid) begin
+        srt_srt_run_list <= merged_list;
       end
     end
 
-    always_comb begin
-      eg_list = '0;
-      for (int age = LIST_SLOTS; age >= 1; age--) begin
-        logic [LIST_W-1:0] slot;
-        slot = srt_srt_list_write - LIST_W'(age);
-        if (srt_srt_list_used[slot] && (srt_srt_list_bcn[slot] == net_srt_jet_xing.bcn)) begin
-          eg_list = srt_srt_list_cands[slot];
+    // Fixed delay to the jet list
+    logic                                   list_done;
+    dct_eg_cand_t [EG_HOLDS-1:0][TOP_N-1:0] srt_srt_held_list;
+
+    assign list_done = net_srt_eg_valid && net_srt_eg_tag.last;
+
+    always_ff @(posedge clk) begin
+      if (list_done) begin
+        srt_srt_held_list[0] <= merged_list;
+      end
+    end
+
+    if (EG_HOLDS > 1) begin : g_hold
+      localparam int DONE_PIPE = PHASES * (EG_HOLDS - 1);
+
+      logic [DONE_PIPE-1:0] srt_srt_done_pipe;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          srt_srt_done_pipe <= '0;
+        end else if (list_done || (srt_srt_done_pipe != '0)) begin
+          srt_srt_done_pipe <= {srt_srt_done_pipe[DONE_PIPE-2:0], list_done};
+        end
+      end
+
+      for (genvar hold = 1; hold < EG_HOLDS; hold++) begin : g_stage
+        always_ff @(posedge clk) begin
+          if (srt_srt_done_pipe[PHASES*hold-1]) begin
+            srt_srt_held_list[hold] <= srt_srt_held_list[hold-1];
+          end
         end
       end
     end
 
-    logic unused_eg_xing;
-    assign unused_eg_xing = ^{egm_srt_xing.bc0, egm_srt_xing.orbit, egm_srt_xing.bank,
-                              egm_srt_xing.lane_bad, egm_srt_xing.mem_ue, egm_srt_xing.playback};
+    assign eg_list = srt_srt_held_list[EG_HOLDS-1];
+
+    logic unused_eg_inputs;
+    assign unused_eg_inputs = ^{egm_srt_xing, net_srt_eg_entries[0].slot_rank};
   end else begin : g_no_egm
     assign eg_list = '0;
 

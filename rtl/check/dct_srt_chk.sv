@@ -4,6 +4,7 @@ module dct_srt_chk
 #(
     parameter  int CORE        = 16,
     parameter  bit EGM_EN      = 1'b1,
+    parameter  int EG_JET_SKEW = 21,
     localparam int EG_SLOTS    = CORE * CORE / 4,
     localparam int JET_SLOTS   = CORE * CORE / 16,
     localparam int SRT_LATENCY = 6
@@ -176,46 +177,85 @@ module dct_srt_chk
       srt_out_valid |=> !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid
       ##1 !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid ##1 !srt_out_valid);
 
-  // The e/gamma list of the jets' crossing arrived within the last four crossings
-  logic [3:0][BCN_W-1:0] chk_eg_bcn;
-  logic [3:0]            chk_eg_seen;
-  logic                  eg_listed;
+  // The e/gamma list of a crossing is handed over exactly EG_JET_SKEW cycles before its
+  // jets, which is what the fixed delay in the sorter relies on.
+  logic [EG_JET_SKEW-1:0]            chk_eg_valid;
+  logic [EG_JET_SKEW-1:0][BCN_W-1:0] chk_eg_bcn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_eg_seen <= '0;
-    end else if (egm_srt_valid && egm_srt_xing.valid) begin
-      chk_eg_seen <= {chk_eg_seen[2:0], 1'b1};
+      chk_eg_valid <= '0;
+    end else begin
+      chk_eg_valid <= {chk_eg_valid[EG_JET_SKEW-2:0], egm_srt_valid && egm_srt_xing.valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (egm_srt_valid && egm_srt_xing.valid) begin
-      chk_eg_bcn <= {chk_eg_bcn[2:0], egm_srt_xing.bcn};
+    chk_eg_bcn <= {chk_eg_bcn[EG_JET_SKEW-2:0], egm_srt_xing.bcn};
+  end
+
+  // Expected e/gamma list, ranked slot by slot against every other slot
+  localparam int EG_DELAY = EG_JET_SKEW + SRT_LATENCY;
+
+  dct_eg_cand_t [TOP_N-1:0] eg_expected;
+  dct_eg_cand_t [EG_DELAY-1:0][TOP_N-1:0] chk_eg_expected;
+  logic [EG_DELAY-1:0] chk_eg_expected_valid;
+
+  always_comb begin
+    eg_expected = '0;
+    for (int slot = 0; slot < EG_SLOTS; slot++) begin
+      int rank;
+      rank = 0;
+      for (int other = 0; other < EG_SLOTS; other++) begin
+        if (egm_srt_cands[other].valid && (eg_key(
+                1'b1, egm_srt_cands[other].et, egm_srt_cands[other].phi, egm_srt_cands[other].eta
+            ) > eg_key(
+                1'b1, egm_srt_cands[slot].et, egm_srt_cands[slot].phi, egm_srt_cands[slot].eta
+            ))) begin
+          rank++;
+        end
+      end
+      if (egm_srt_cands[slot].valid && rank < TOP_N) begin
+        eg_expected[rank] = egm_srt_cands[slot];
+      end
     end
   end
 
-  always_comb begin
-    eg_listed = 1'b0;
-    for (int entry = 0; entry < 4; entry++) begin
-      if (chk_eg_seen[entry] && chk_eg_bcn[entry] == jet_all_xing.bcn) eg_listed = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_eg_expected_valid <= '0;
+    end else begin
+      chk_eg_expected_valid <= {chk_eg_expected_valid[EG_DELAY-2:0], egm_srt_valid};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    chk_eg_expected <= {chk_eg_expected[EG_DELAY-2:0], eg_expected};
   end
 
   if (EGM_EN) begin : g_egm
-    a_eg_list_ready :
+    a_eg_skew :
     assert property (@(posedge clk) disable iff (!rst_n)
-        jet_all_valid && jet_all_xing.valid |-> eg_listed);
-  end
+        jet_all_valid && jet_all_xing.valid |->
+        chk_eg_valid[EG_JET_SKEW-1] && chk_eg_bcn[EG_JET_SKEW-1] == jet_all_xing.bcn);
 
-  logic unused_egm_inputs;
-  assign unused_egm_inputs = ^{egm_srt_cands, egm_srt_xing, eg_listed};
+    a_eg_used :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_eg_valid[EG_JET_SKEW-1] |-> jet_all_valid && jet_all_xing.valid);
+
+    // The e/gamma list is the top 12 of its crossing's slots, in order
+    a_cands_top :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        srt_out_valid && srt_out_xing.valid |->
+        chk_eg_expected_valid[EG_DELAY-1] && srt_out_cands == chk_eg_expected[EG_DELAY-1]);
+  end
 
 endmodule
 
 bind dct_srt dct_srt_chk #(
-    .CORE  (CORE),
-    .EGM_EN(EGM_EN)
+    .CORE       (CORE),
+    .EGM_EN     (EGM_EN),
+    .EG_JET_SKEW(EG_JET_SKEW)
 ) u_dct_srt_chk (
     .clk          (clk),
     .rst_n        (rst_n),
