@@ -33,6 +33,8 @@ module dct_cfg
 
     // Link
     input dct_timing_t lnk_all_timing,
+    input logic lnk_cfg_issue_bc0,
+    input logic [ORBIT_W-1:0] lnk_cfg_issue_orbit,
     input logic lnk_cfg_locked,
     input logic lnk_cfg_seeking,
     input logic lnk_cfg_force_pending,
@@ -581,6 +583,8 @@ module dct_cfg
       .clk(clk),
       .rst_n(rst_n),
       .lnk_all_timing(lnk_all_timing),
+      .lnk_cfg_issue_bc0(lnk_cfg_issue_bc0),
+      .lnk_cfg_issue_orbit(lnk_cfg_issue_orbit),
       .lnk_cfg_locked(lnk_cfg_locked),
       .apb_swap_commit(cmd_commit),
       .apb_swap_cancel(cmd_cancel),

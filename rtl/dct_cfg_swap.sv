@@ -5,7 +5,9 @@
 // cycle, and arms if the CRC matches and the target orbit lies ahead. The
 // pointer flips at phase 0 of the BC0 crossing of the target orbit, or of the
 // next BC0 crossing for a rollback. The old bank then drains for DRAIN_XINGS
-// phase 0s before shadow-side access to it is allowed again.
+// phase 0s before shadow-side access to it is allowed again. The flip is decided
+// in the phase 8 that issues the crossing and registered, so the bank select of
+// the first CAL read starts at a flop.
 
 module dct_cfg_swap
   import dct_pkg::*;
@@ -14,6 +16,8 @@ module dct_cfg_swap
     input logic rst_n,
 
     input dct_timing_t lnk_all_timing,
+    input logic lnk_cfg_issue_bc0,
+    input logic [ORBIT_W-1:0] lnk_cfg_issue_orbit,
     input logic lnk_cfg_locked,
 
     // Commands, already checked by the register file
@@ -75,7 +79,11 @@ module dct_cfg_swap
   logic walk_issued_q;
 
   logic shadow_bank;
-  logic phase0_bc0;
+  logic commit_flip_q;
+  logic rollback_flip_q;
+  logic check_pass;
+  logic armed_next;
+  logic rollback_pending_next;
   logic commit_flip;
   logic rollback_flip;
   logic flip;
@@ -92,16 +100,31 @@ module dct_cfg_swap
   assign shadow_bank = ~active_bank_q;
   assign shadow_params = apb_swap_params[shadow_bank];
 
-  // Swap point
-  assign phase0_bc0 = lnk_all_timing.running && (lnk_all_timing.phase == '0) &&
-      (lnk_all_timing.bcn == '0);
-  assign commit_flip = (commit_state_q == COMMIT_ARMED) && phase0_bc0 &&
-      (lnk_all_timing.orbit == apb_swap_commit_orbit);
-  assign rollback_flip = rollback_pending_q && phase0_bc0;
+  // Swap point. The state after this cycle decides, because a commit that arms or a
+  // rollback accepted in the issuing phase 8 still swaps at the following phase 0.
+  assign check_pass = !walk_ue_q && (crc_final == apb_swap_commit_crc) && target_ahead;
+  assign armed_next = !commit_abort && !commit_flip && ((commit_state_q == COMMIT_ARMED) ||
+      ((commit_state_q == COMMIT_CHECK) && check_pass));
+  assign rollback_pending_next = !rollback_flip && !rollback_abort &&
+      (rollback_pending_q || apb_swap_rollback);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_flip_q   <= 1'b0;
+      rollback_flip_q <= 1'b0;
+    end else if (lnk_cfg_issue_bc0 || commit_flip_q || rollback_flip_q) begin
+      commit_flip_q <= lnk_cfg_issue_bc0 && armed_next &&
+          (lnk_cfg_issue_orbit == apb_swap_commit_orbit);
+      rollback_flip_q <= lnk_cfg_issue_bc0 && rollback_pending_next;
+    end
+  end
+
+  assign commit_flip = commit_flip_q;
+  assign rollback_flip = rollback_flip_q;
   assign flip = commit_flip || rollback_flip;
 
   // The crossing starting now already takes the new bank
-  assign swap_cal_bank = flip ? shadow_bank : active_bank_q;
+  assign swap_cal_bank = active_bank_q ^ flip;
 
   // Reasons to give up
   assign shadow_ue = (mem_cfg_scrub_ue && (mem_cfg_scrub_ue_bank == shadow_bank)) ||
@@ -180,7 +203,7 @@ module dct_cfg_swap
           end
         end
         COMMIT_CHECK: begin
-          if (!walk_ue_q && (crc_final == apb_swap_commit_crc) && target_ahead) begin
+          if (check_pass) begin
             commit_state_q <= COMMIT_ARMED;
           end else begin
             commit_state_q <= COMMIT_IDLE;
@@ -303,5 +326,8 @@ module dct_cfg_swap
   assign swap_apb_result = result_q;
   assign swap_apb_result_valid = result_valid_q;
   assign swap_apb_walk_crc = walk_crc_q;
+
+  logic unused_timing;
+  assign unused_timing = ^{lnk_all_timing.running, lnk_all_timing.bcn};
 
 endmodule

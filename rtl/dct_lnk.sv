@@ -32,6 +32,10 @@ module dct_lnk
     output logic           [TPC-1:0] lnk_cal_bad,
     output dct_xing_t                lnk_cal_xing,
 
+    // Crossing issued at the next phase 0, for the swap decision
+    output logic               lnk_cfg_issue_bc0,
+    output logic [ORBIT_W-1:0] lnk_cfg_issue_orbit,
+
     // Status
     output logic                     lnk_cfg_locked,
     output logic                     lnk_cfg_seeking,
@@ -201,6 +205,9 @@ module dct_lnk
       lane_error_q <= lane_lnk_error;
     end
   end
+
+  assign lnk_cfg_issue_bc0 = timing_lnk_issue && (timing_lane_bcn_s1 == '0);
+  assign lnk_cfg_issue_orbit = timing_lnk_orbit_s1;
 
   assign lnk_cfg_locked = align_all_locked;
   assign lnk_cfg_aligned = lane_lnk_aligned;

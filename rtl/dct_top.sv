@@ -57,6 +57,8 @@ module dct_top
   dct_raw_tower_t [TPC-1:0] lnk_cal_towers;
   logic [TPC-1:0] lnk_cal_bad;
   dct_xing_t lnk_cal_xing;
+  logic lnk_cfg_issue_bc0;
+  logic [ORBIT_W-1:0] lnk_cfg_issue_orbit;
   logic lnk_cfg_locked;
   logic lnk_cfg_seeking;
   logic lnk_cfg_force_pending;
@@ -138,6 +140,8 @@ module dct_top
       .lnk_cal_towers(lnk_cal_towers),
       .lnk_cal_bad(lnk_cal_bad),
       .lnk_cal_xing(lnk_cal_xing),
+      .lnk_cfg_issue_bc0(lnk_cfg_issue_bc0),
+      .lnk_cfg_issue_orbit(lnk_cfg_issue_orbit),
       .lnk_cfg_locked(lnk_cfg_locked),
       .lnk_cfg_seeking(lnk_cfg_seeking),
       .lnk_cfg_force_pending(lnk_cfg_force_pending),
@@ -297,6 +301,8 @@ module dct_top
       .prdata(prdata),
       .pslverr(pslverr),
       .lnk_all_timing(lnk_all_timing),
+      .lnk_cfg_issue_bc0(lnk_cfg_issue_bc0),
+      .lnk_cfg_issue_orbit(lnk_cfg_issue_orbit),
       .lnk_cfg_locked(lnk_cfg_locked),
       .lnk_cfg_seeking(lnk_cfg_seeking),
       .lnk_cfg_force_pending(lnk_cfg_force_pending),

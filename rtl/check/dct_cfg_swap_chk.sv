@@ -6,6 +6,7 @@ module dct_cfg_swap_chk
     input logic                      clk,
     input logic                      rst_n,
     input dct_timing_t               lnk_all_timing,
+    input logic                      lnk_cfg_issue_bc0,
     input logic        [       31:0] apb_swap_commit_crc,
     input logic        [ORBIT_W-1:0] apb_swap_commit_orbit,
     input logic                      swap_apb_walk_request,
@@ -73,6 +74,11 @@ module dct_cfg_swap_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       flip |=> $changed(swap_all_active_bank));
 
+  // The flip comes from a register set in the phase 8 that issued the crossing
+  a_flip_decided_at_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flip |-> $past(lnk_cfg_issue_bc0));
+
   // Calibration takes the new bank from the swap crossing on
   a_cal_bank_follows_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,6 +108,7 @@ bind dct_cfg_swap dct_cfg_swap_chk u_dct_cfg_swap_chk (
     .clk(clk),
     .rst_n(rst_n),
     .lnk_all_timing(lnk_all_timing),
+    .lnk_cfg_issue_bc0(lnk_cfg_issue_bc0),
     .apb_swap_commit_crc(apb_swap_commit_crc),
     .apb_swap_commit_orbit(apb_swap_commit_orbit),
     .swap_apb_walk_request(swap_apb_walk_request),

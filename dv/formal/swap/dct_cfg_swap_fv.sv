@@ -4,7 +4,10 @@ module dct_cfg_swap_fv
 (
     input logic                           clk,
     input logic                           rst_n,
-    input dct_timing_t                    lnk_all_timing,
+    input logic                           fv_phase_hold,
+    input logic                           fv_issue,
+    input logic        [       BCN_W-1:0] fv_issue_bcn,
+    input logic        [     ORBIT_W-1:0] fv_issue_orbit,
     input logic                           lnk_cfg_locked,
     input logic                           apb_swap_commit,
     input logic                           apb_swap_cancel,
@@ -34,12 +37,18 @@ module dct_cfg_swap_fv
   logic             swap_apb_dirty;
   logic             swap_apb_swapped;
   dct_result_e      swap_apb_result;
+  logic             swap_apb_result_valid;
   logic [     31:0] swap_apb_walk_crc;
+  dct_timing_t      lnk_all_timing;
+  logic             lnk_cfg_issue_bc0;
+  logic [ORBIT_W-1:0] lnk_cfg_issue_orbit;
 
   dct_cfg_swap u_swap (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .lnk_all_timing           (lnk_all_timing),
+      .lnk_cfg_issue_bc0        (lnk_cfg_issue_bc0),
+      .lnk_cfg_issue_orbit      (lnk_cfg_issue_orbit),
       .lnk_cfg_locked           (lnk_cfg_locked),
       .apb_swap_commit          (apb_swap_commit),
       .apb_swap_cancel          (apb_swap_cancel),
@@ -64,6 +73,7 @@ module dct_cfg_swap_fv
       .swap_apb_dirty           (swap_apb_dirty),
       .swap_apb_swapped         (swap_apb_swapped),
       .swap_apb_result          (swap_apb_result),
+      .swap_apb_result_valid    (swap_apb_result_valid),
       .swap_apb_walk_crc        (swap_apb_walk_crc)
   );
 
@@ -72,19 +82,63 @@ module dct_cfg_swap_fv
   always_ff @(posedge clk) fv_started <= 1'b1;
   always_comb if (!fv_started) assume (!rst_n);
 
-  // Phase counter: 0 to 8 in steps, and only phase 8 may hold
+  // Crossing timing as dct_lnk_timing makes it: the phase counter may hold only in
+  // phase 8, and the phase 8 that leaves issues a crossing or not. BCN and orbit of an
+  // issued crossing are free, and the issuing cycle shows them a cycle ahead.
+  logic               fv_slot_start;
+  logic               fv_issue_now;
   logic [PHASE_W-1:0] fv_phase_q;
+  logic               fv_running_q;
+  logic [  BCN_W-1:0] fv_bcn_q;
+  logic [ORBIT_W-1:0] fv_orbit_q;
 
-  always_ff @(posedge clk) fv_phase_q <= lnk_all_timing.phase;
+  assign fv_slot_start = (fv_phase_q == MAINT_PHASE) && !fv_phase_hold;
+  assign fv_issue_now  = fv_slot_start && fv_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_phase_q   <= MAINT_PHASE;
+      fv_running_q <= 1'b0;
+      fv_bcn_q     <= '0;
+      fv_orbit_q   <= '0;
+    end else begin
+      if (fv_phase_q != MAINT_PHASE) begin
+        fv_phase_q <= fv_phase_q + 1'b1;
+      end else if (fv_slot_start) begin
+        fv_phase_q <= '0;
+      end
+      if (fv_slot_start) begin
+        fv_running_q <= fv_issue_now;
+      end
+      if (fv_issue_now) begin
+        fv_bcn_q   <= fv_issue_bcn;
+        fv_orbit_q <= fv_issue_orbit;
+      end
+    end
+  end
+
+  assign lnk_all_timing.running = fv_running_q;
+  assign lnk_all_timing.phase   = fv_phase_q;
+  assign lnk_all_timing.bcn     = fv_bcn_q;
+  assign lnk_all_timing.orbit   = fv_orbit_q;
+  assign lnk_cfg_issue_bc0      = fv_issue_now && (fv_issue_bcn == '0);
+  assign lnk_cfg_issue_orbit    = fv_issue_orbit;
+
+  // COMMIT_CRC and COMMIT_ORBIT refuse writes while a commit is pending
+  logic               fv_pending_q;
+  logic [ORBIT_W-1:0] fv_commit_orbit_hold_q;
+  logic [       31:0] fv_commit_crc_hold_q;
+
+  always_ff @(posedge clk) begin
+    fv_pending_q           <= swap_apb_commit_pending;
+    fv_commit_orbit_hold_q <= apb_swap_commit_orbit;
+    fv_commit_crc_hold_q   <= apb_swap_commit_crc;
+  end
 
   always_comb begin
-    assume (lnk_all_timing.phase <= MAINT_PHASE);
-    if (fv_started) begin
-      if (fv_phase_q == MAINT_PHASE) begin
-        assume (lnk_all_timing.phase == MAINT_PHASE || lnk_all_timing.phase == '0);
-      end else begin
-        assume (lnk_all_timing.phase == fv_phase_q + 1'b1);
-      end
+    if (fv_started && fv_pending_q) begin
+      assume (apb_swap_commit_orbit == fv_commit_orbit_hold_q);
+      assume (apb_swap_commit_crc == fv_commit_crc_hold_q);
     end
   end
 
@@ -109,14 +163,25 @@ module dct_cfg_swap_fv
     end
   end
 
-  // Expected swap point
+  // Expected swap point. Whether a crossing is the target's BC0 is recorded when it is
+  // issued, from the orbit that its phase 0 will carry. PDR cannot learn the 24-bit
+  // equality of two registers as clauses, and the target cannot change in between.
+  logic fv_target_q;
   logic fv_phase0_bc0;
   logic fv_flip;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_target_q <= 1'b0;
+    end else if (fv_issue_now) begin
+      fv_target_q <= fv_issue_orbit == apb_swap_commit_orbit;
+    end
+  end
+
   assign fv_phase0_bc0 = lnk_all_timing.running && (lnk_all_timing.phase == '0) &&
       (lnk_all_timing.bcn == '0);
-  assign fv_flip = fv_phase0_bc0 && ((swap_apb_armed &&
-      (lnk_all_timing.orbit == apb_swap_commit_orbit)) || swap_apb_rollback_pending);
+  assign fv_flip = fv_phase0_bc0 && ((swap_apb_armed && fv_target_q) ||
+      swap_apb_rollback_pending);
 
   // History of the previous cycle, valid once a cycle out of reset has passed
   logic                 fv_history_q;

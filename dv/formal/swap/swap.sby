@@ -1,5 +1,5 @@
 # Bank pointer, commit and drain of dct_cfg_swap with free commands, free walk
-# results and a legal phase counter. The proof is unbounded (PDR).
+# results and a legal crossing timing. The proof is unbounded (PDR).
 [tasks]
 prove
 reach
