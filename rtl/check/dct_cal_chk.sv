@@ -13,6 +13,7 @@ module dct_cal_chk
     input logic                     rst_n,
     input dct_timing_t              lnk_all_timing,
     input dct_xing_t                lnk_cal_xing,
+    input logic                     cfg_cal_bank,
     input dct_tbl_rd_t              cal_mem_rd,
     input dct_tbl_rdata_t [POS-1:0] mem_cal_rdata,
     input dct_tower_t     [TPC-1:0] cal_all_row,
@@ -51,6 +52,10 @@ module dct_cal_chk
   a_read_every_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       cal_mem_rd.en && int'(phase) < LAST_GROUP |=> cal_mem_rd.en);
+
+  a_read_bank_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_mem_rd.en && phase == '0 |-> cal_mem_rd.bank == cfg_cal_bank);
 
   a_read_bank_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,10 +106,12 @@ module dct_cal_chk
       cal_all_xing.mem_ue
   )));
 
+  // Every row group carries the bank of its own table read, which the units downstream
+  // use for their parameters and JET reads
   a_xing_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cal_all_row_valid && cal_all_row_index == '0 |->
-      cal_all_xing.bank == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cal_all_row_valid |-> $past(
+      cal_mem_rd.en, CAL_LATENCY
+  ) && cal_all_xing.bank == $past(
       cal_mem_rd.bank, CAL_LATENCY
   ));
 
@@ -121,6 +128,7 @@ bind dct_cal dct_cal_chk #(
     .rst_n            (rst_n),
     .lnk_all_timing   (lnk_all_timing),
     .lnk_cal_xing     (lnk_cal_xing),
+    .cfg_cal_bank     (cfg_cal_bank),
     .cal_mem_rd       (cal_mem_rd),
     .mem_cal_rdata    (mem_cal_rdata),
     .cal_all_row      (cal_all_row),

@@ -1,4 +1,5 @@
-// Formal harness of the bank pointer, commit and drain
+// Formal harness of the bank pointer, commit and drain, and of the bank tag that
+// dct_cal (CORE 8, table data and towers tied to zero) takes at phase 0
 module dct_cfg_swap_fv
   import dct_pkg::*;
 (
@@ -24,6 +25,11 @@ module dct_cfg_swap_fv
 );
 
   localparam int COUNT_W = $clog2(DRAIN_XINGS + 1);
+  localparam int CAL_CORE = 8;
+  localparam int CAL_GRID = CAL_CORE + 2 * HALO;
+  localparam int CAL_TPC = CAL_GRID * CAL_GRID / 8;
+  localparam int CAL_POS = CAL_GRID * CAL_GRID / 32;
+  localparam int CAL_LATENCY = MEM_RD_LATENCY + 2;
   localparam logic [ORBIT_W-1:0] FUTURE_LIMIT = ORBIT_W'((1 << (ORBIT_W - 1)) - 1);
 
   logic             swap_apb_walk_request;
@@ -75,6 +81,40 @@ module dct_cfg_swap_fv
       .swap_apb_result          (swap_apb_result),
       .swap_apb_result_valid    (swap_apb_result_valid),
       .swap_apb_walk_crc        (swap_apb_walk_crc)
+  );
+
+  // Calibration with the datapath abstracted away
+  dct_xing_t                     lnk_cal_xing;
+  dct_tbl_rd_t                   cal_mem_rd;
+  dct_tower_t  [CAL_TPC-1:0]     cal_all_row;
+  logic                          cal_all_row_valid;
+  logic        [        2:0]     cal_all_row_index;
+  dct_xing_t                     cal_all_xing;
+
+  always_comb begin
+    lnk_cal_xing       = '0;
+    lnk_cal_xing.valid = lnk_all_timing.running;
+    lnk_cal_xing.bcn   = lnk_all_timing.bcn;
+    lnk_cal_xing.bc0   = lnk_all_timing.bcn == '0;
+    lnk_cal_xing.orbit = lnk_all_timing.orbit;
+  end
+
+  dct_cal #(
+      .CORE(CAL_CORE)
+  ) u_cal (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lnk_all_timing   (lnk_all_timing),
+      .lnk_cal_towers   ('0),
+      .lnk_cal_bad      ('0),
+      .lnk_cal_xing     (lnk_cal_xing),
+      .cfg_cal_bank     (swap_cal_bank),
+      .cal_mem_rd       (cal_mem_rd),
+      .mem_cal_rdata    ({CAL_POS{dct_tbl_rdata_t'('0)}}),
+      .cal_all_row      (cal_all_row),
+      .cal_all_row_valid(cal_all_row_valid),
+      .cal_all_row_index(cal_all_row_index),
+      .cal_all_xing     (cal_all_xing)
   );
 
   // Start in reset
@@ -255,11 +295,55 @@ module dct_cfg_swap_fv
     end
   end
 
+  // Bank of each CAL read and of the tag that the row groups carry downstream
+  logic                          fv_read0_q;
+  logic                          fv_read_bank_q;
+  logic [CAL_LATENCY-1:0]        fv_read_pipe_q;
+  logic [CAL_LATENCY-1:0]        fv_read_bank_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_read0_q          <= 1'b0;
+      fv_read_bank_q      <= 1'b0;
+      fv_read_pipe_q      <= '0;
+      fv_read_bank_pipe_q <= '0;
+    end else begin
+      fv_read0_q          <= cal_mem_rd.en && (lnk_all_timing.phase == '0);
+      fv_read_pipe_q      <= {fv_read_pipe_q[CAL_LATENCY-2:0], cal_mem_rd.en};
+      fv_read_bank_pipe_q <= {fv_read_bank_pipe_q[CAL_LATENCY-2:0], cal_mem_rd.bank};
+      if (cal_mem_rd.en && (lnk_all_timing.phase == '0)) begin
+        fv_read_bank_q <= cal_mem_rd.bank;
+      end
+    end
+  end
+
+  // The first read of a crossing uses the bank that is active from its phase 0 on, and
+  // the later reads of the crossing use the same bank, which stays active
+  always_comb begin
+    if (rst_n && fv_read0_q) begin
+      assert (swap_all_active_bank == fv_read_bank_q);
+    end
+    if (rst_n && cal_mem_rd.en && (lnk_all_timing.phase != '0)) begin
+      assert (cal_mem_rd.bank == fv_read_bank_q);
+      assert (cal_mem_rd.bank == swap_all_active_bank);
+    end
+  end
+
+  // Every row group carries the bank of its own table read as the crossing's tag, which
+  // the units downstream use to select their parameters and JET bank
+  always_comb begin
+    if (rst_n && cal_all_row_valid) begin
+      assert (fv_read_pipe_q[CAL_LATENCY-1]);
+      assert (cal_all_xing.bank == fv_read_bank_pipe_q[CAL_LATENCY-1]);
+    end
+  end
+
   // Both kinds of swap and a full drain are reachable
   always_comb begin
     if (rst_n && fv_history_q) begin
       cover (fv_flip_q && fv_armed_q);
       cover (fv_flip_q && !fv_armed_q);
+      cover (fv_flip_q && fv_read0_q);
       cover (fv_flipped_q && (fv_phase0_count_q == COUNT_W'(DRAIN_XINGS - 1)) &&
              (lnk_all_timing.phase == '0));
     end

@@ -1,5 +1,6 @@
-# Bank pointer, commit and drain of dct_cfg_swap with free commands, free walk
-# results and a legal crossing timing. The proof is unbounded (PDR).
+# Bank pointer, commit and drain of dct_cfg_swap, and the bank tag of dct_cal at
+# CORE 8, with free commands, free walk results and a legal crossing timing. The
+# proof is unbounded (PDR).
 [tasks]
 prove
 reach
@@ -14,7 +15,7 @@ prove: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_cfg_swap.sv dct_cfg_swap_fv.sv --top dct_cfg_swap_fv
+read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_cfg_swap.sv dct_cal_layer.sv dct_cal.sv dct_cfg_swap_fv.sv --top dct_cfg_swap_fv
 prep -top dct_cfg_swap_fv
 
 [files]
@@ -22,4 +23,6 @@ prep -top dct_cfg_swap_fv
 ../../../rtl/dct_rs_pkg.sv
 ../../../rtl/dct_pkg.sv
 ../../../rtl/dct_cfg_swap.sv
+../../../rtl/dct_cal_layer.sv
+../../../rtl/dct_cal.sv
 dct_cfg_swap_fv.sv
