@@ -80,9 +80,14 @@ CORE*CORE/16``.
    * - ``cfg_all_params``
      - ``dct_params_t [2]``
      - both banks' parameters; a unit indexes it with its crossing's tag
+   * - ``lnk_cfg_issue_bc0``, ``lnk_cfg_issue_orbit``
+     - ``logic``, ``logic [24]``
+     - in the phase 8 that issues a crossing: the crossing is processed and
+       has BCN 0, and its orbit
    * - ``cfg_cal_bank``
      - ``logic``
-     - active bank, sampled by dct_cal at phase 0
+     - active bank, sampled by dct_cal at phase 0; a flop of the swap
+       decision and the bank pointer, one gate apart
    * - ``cfg_out_configured``
      - ``logic [2]``
      - per bank, the bank was made active by a commit
@@ -119,7 +124,9 @@ where it differs).
    * - calibrated row group k (``CAL_LATENCY`` 6)
      - 6 + k
    * - e/gamma candidates complete
-     - 20
+     - 20 (22)
+   * - e/gamma top 12 complete, then held for the jets
+     - 30 (31)
    * - JET table reads, slot k of each position in phase k
      - 27 to 34 (27 and 28)
    * - calibrated jets
@@ -140,3 +147,41 @@ every processed crossing by 70 cycles and takes the results at fixed points
 in their nine-cycle hold, and its checker asserts that their BCN is the
 crossing's BCN, so a unit that is late or early shows up as an assertion
 failure rather than as a moved frame.
+
+Sorter
+------
+
+The jets are few (16 slots at CORE 16) and arrive late, so they go through a
+full 16-wire Batcher network, five register stages deep. The e/gamma slots
+(64 at CORE 16) are held by dct_egm for a crossing, and dct_srt reads them in
+eight chunks of eight slots, one chunk a cycle in ascending slot order. Each
+chunk is sorted by an 8-wire network (two stages) and merged into a running
+top-12 list in one cycle. Because every slot already in the list is lower
+than every slot of the chunk, a tie on ET keeps the list entry ahead, so the
+merge compares valid and ET only. For list entry i it finds how many chunk
+entries beat it (a thermometer code, since the chunk is sorted), and entry i
+moves down by that count. The chunk entries move the same way, which gives
+each output rank exactly one source. At CORE 8 the chunks are two slots.
+
+The e/gamma list is complete 10 cycles after ``egm_srt_valid`` (9 at CORE 8)
+and the jet list 26 cycles after it (18 at CORE 8), the same for every
+crossing, so the e/gamma list waits in a fixed delay made of registers that
+each hold it for one crossing (two at CORE 16, one at CORE 8). The checker
+asserts the distance of 21 cycles (13) between ``egm_srt_valid`` and
+``jet_all_valid`` of the same crossing and compares the list with a top 12
+that it ranks itself.
+
+Swap point
+----------
+
+dct_cfg_swap decides the bank flip in the phase 8 that issues the crossing,
+which is the decision point of the specification. dct_lnk_timing already
+holds the BCN and orbit of that crossing there, and dct_lnk passes them on as
+``lnk_cfg_issue_bc0`` and ``lnk_cfg_issue_orbit``. The decision uses the
+commit and rollback state that will hold at phase 0, so a commit that arms in
+that same phase 8 still swaps, and a CANCEL or an uncorrectable shadow row
+seen in it still fails the commit. A resync in that cycle keeps the crossing
+from being issued, so nothing swaps. The decision is registered, so the
+orbit compare ends in a flop and ``cfg_cal_bank`` is the pointer XOR that
+flop. The CAL bank select in dct_cal and the SRAM enables in dct_mem start
+from there.

@@ -260,6 +260,30 @@ each run stays near two minutes at the simulation speed of the full design
 (about 750 cycles a second). A single run of 200 takes ``+crossings=200`` and
 ``+max_cycles=2000000`` on the same binary.
 
+Bound checkers and the swap proof
+---------------------------------
+
+The checkers in ``rtl/check`` run in every top-level test. Two of them carry
+the rules that the tests above rely on for commits and sorting:
+
+- the dct_srt checker ranks the 64 e/gamma slots itself, each against all the
+  others, and requires the sent list to equal its top 12 in order. It also
+  requires ``egm_srt_valid`` exactly 21 cycles (13 at CORE 8) before the
+  ``jet_all_valid`` of the same crossing, which the sorter's fixed delay
+  assumes;
+- the dct_cfg_swap and dct_cal checkers require the bank pointer to move only
+  at an armed BC0 or a rollback's BC0, the flip to come from the decision
+  registered in the phase 8 that issued the crossing, the phase 0 CAL read to
+  use ``cfg_cal_bank``, the later reads of the crossing its bank, and every
+  row group to carry the bank of its own read as the crossing's tag.
+
+``make formal-swap`` proves the same bank rules without a bound (abc pdr) on
+dct_cfg_swap and dct_cal at CORE 8, with the towers and table data tied to
+zero, free APB commands, walk results and upsets, and a crossing timing that
+follows dct_lnk_timing (phase 8 may hold, BCN and orbit of each issued
+crossing are free). The units after dct_cal take their parameters and JET
+bank from that tag, which the proof does not include.
+
 Running a test
 --------------
 

@@ -102,7 +102,7 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | 9 x 9 jet window sums against NumPy | exact | exact (1,933 jets; 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
 | Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols) | `make formal` (`formal-codec`) |
-| Bank swap atomic, drain of 9 crossings | proved | proved without a bound (abc pdr) | `make formal` (`formal-swap`) |
+| Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 22 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder): 21 killed, 1 proved equivalent with eqy, none waived | `make mutants` |
@@ -112,7 +112,11 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 with slang) and times the assembled full-size netlist with OpenSTA at the
 slow corner, data pins only, with port delays of 0.834 ns (max) and 0 (min).
 It was last run before the final change to dct_out (a result copy register),
-which was not synthesized again.
+the e/gamma sorter and the registered swap decision. dct_srt alone was
+synthesized again after the sorter change (`make build/synth/full/dct_srt.v`,
+before: 223,282 cells, 19,657 flops, 26,045 um2) and timed alone with
+`syn/synth/report.tcl` and the same constraints, so its slack is taken at its
+own ports. The other rows, and the dct_top row, predate both changes.
 
 | Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | ---: | ---: |
@@ -121,7 +125,7 @@ which was not synthesized again.
 | dct_egm | 178,917 | 14,658 | 21,795 | 1556 |
 | dct_jet | 325,241 | 30,642 | 40,175 | 1508 |
 | dct_sum | 173,601 | 7,627 | 19,554 | 1566 |
-| dct_srt | 223,282 | 19,657 | 26,045 | 1632 |
+| dct_srt | 56,113 | 4,784 | 6,782 | 1188 (alone) |
 | dct_out | 11,107 | 2,612 | 1,752 | 1374 |
 | dct_mem (with 40 fakeram7_64x256) | 234,007 | 23,881 | 92,644 | 387 |
 | dct_cfg | 5,304 | 534 | 667 | 840 |
@@ -142,9 +146,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
-| The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
 | CI takes well over ten minutes | each top-level testbench build takes 15 to 20 minutes of C++ compilation; the three builds run in parallel |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
-| The swap proof does not cover the bank tag inside dct_cal | not attempted; the tag is checked by the dct_cal checker in simulation |
