@@ -153,7 +153,7 @@ run took 2,821 s on 8 cores.
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
 | 3-bit clustered upsets passing silently through dct_mem (datapath ports, scrubber, table reads) | under 0.1% of 100,000 | 0 of 100,602 at CORE 8 (89,100 through the datapath ports, 10,800 through the scrubber, 702 through table reads); 1,814 detected, the rest corrected | `make test` (`mem_upsets_core8`) |
 | Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols) | `make formal` (`formal-codec`) |
-| Bank swap atomic, drain of 9 crossings | proved | proved without a bound (abc pdr) | `make formal` (`formal-swap`) |
+| Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 25 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums): 24 killed, 1 proved equivalent with eqy, none waived; m25 to m27 were run on their own, on the CORE 8 testbench | `make mutants` |
@@ -164,7 +164,11 @@ run took 2,821 s on 8 cores.
 with slang) and times the assembled full-size netlist with OpenSTA at the
 slow corner, data pins only, with port delays of 0.834 ns (max) and 0 (min).
 It was last run before the final change to dct_out (a result copy register),
-which was not synthesized again.
+the e/gamma sorter and the registered swap decision. dct_srt alone was
+synthesized again after the sorter change (`make build/synth/full/dct_srt.v`,
+before: 223,282 cells, 19,657 flops, 26,045 um2) and timed alone with
+`syn/synth/report.tcl` and the same constraints, so its slack is taken at its
+own ports. The other rows, and the dct_top row, predate both changes.
 
 | Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | ---: | ---: |
@@ -173,7 +177,7 @@ which was not synthesized again.
 | dct_egm | 178,917 | 14,658 | 21,795 | 1556 |
 | dct_jet | 325,241 | 30,642 | 40,175 | 1508 |
 | dct_sum | 173,601 | 7,627 | 19,554 | 1566 |
-| dct_srt | 223,282 | 19,657 | 26,045 | 1632 |
+| dct_srt | 56,113 | 4,784 | 6,782 | 1188 (alone) |
 | dct_out | 11,107 | 2,612 | 1,752 | 1374 |
 | dct_mem (with 40 fakeram7_64x256) | 234,007 | 23,881 | 92,644 | 387 |
 | dct_cfg | 5,304 | 534 | 667 | 840 |
@@ -198,9 +202,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | `make coverage` fails on two missed cover points | no test loses a lane while the old bank drains after a swap, and no test requests a commit while the drain is still running (`c_lane_lost_while_draining`, `c_commit_during_drain`) |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
-| The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
 | CI takes more than half an hour on two cores | the top-level tests, the mutant builds and the three testbench builds dominate (see Run times) |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
-| The swap proof does not cover the bank tag inside dct_cal | not attempted; the tag is checked by the dct_cal checker in simulation |
