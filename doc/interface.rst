@@ -48,8 +48,8 @@ Parameters and ports
        are zero and ``CAPS.EGM`` reads 0.
    * - ``SPY_EN``
      - 1
-     - Build spy and playback. The spy is not built yet, so ``CAPS.SPY``
-       reads 0 in every build.
+     - Build spy and playback. With 0 the spy window is not mapped and
+       ``CAPS.SPY`` reads 0.
 
 Derived sizes: ``GRID = CORE + 8``, ``LANES = GRID*GRID/16`` (36 or 16),
 ``POS = GRID*GRID/32`` CAL SRAM positions (18 or 8), core eta and phi run
@@ -507,7 +507,7 @@ Both lanes start with the same header word.
    * - [3]
      - LANE_BAD, any bit of the lane-bad map set
    * - [2]
-     - PLAYBACK, the crossing came from playback (always 0 until the spy is built)
+     - PLAYBACK, the crossing was played by the spy (see `Playback`_)
    * - [1]
      - MEM_UE, an uncorrectable table row was read for this crossing
    * - [0]
@@ -761,6 +761,56 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - RW
      - see below
      - banked parameters of bank B, 9 words
+   * - 0x400
+     - SPY_CTRL
+     - W1
+     - 0
+     - [0] ARM, [1] TRIGGER, [2] PLAY, [3] STOP
+   * - 0x404
+     - SPY_CONFIG
+     - RW
+     - 0
+     - post-trigger count and trigger enables
+   * - 0x408
+     - SPY_STATUS
+     - RO
+     - 0
+     - capture and playback state, playback result
+   * - 0x40C
+     - SPY_POSITION
+     - RO
+     - 0
+     - next, oldest and trigger entry, filled count
+   * - 0x410
+     - SPY_PLAY
+     - RW
+     - 0
+     - first entry, length, loop, output capture
+   * - 0x414
+     - PLAY_LANES_LO
+     - RW
+     - 0
+     - played lanes 31..0
+   * - 0x418
+     - PLAY_LANES_HI
+     - RW
+     - 0
+     - [3:0] played lanes 35..32
+   * - 0x420
+     - SPY_ADDR
+     - RW
+     - 0
+     - ring word selected by the window
+   * - 0x424 to 0x42C
+     - SPY_DATA_LO, SPY_DATA_HI, SPY_DATA_VALID
+     - RW
+     - 0
+     - ring window
+   * - 0x430
+     - SPY_TAG
+     - RW
+     - 0
+     - BCN tag of the selected entry
    * - 0x4000
      - CAL_A
      - RW
@@ -781,6 +831,9 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - RW
      - 0
      - JET table of bank B
+
+The spy registers exist only when ``SPY_EN`` is 1 and are described in
+`Spy registers`_.
 
 CFG_STATUS fields: [0] ACTIVE (active bank), [1] BUSY (a commit is walking or
 armed), [2] ARMED, [3] ROLLBACK_PENDING, [4] SHADOW_IN_USE (the old bank is
@@ -902,6 +955,9 @@ valid while ``pready`` is high.
      - the read-modify-write finished
    * - TABLE_CLEAR
      - the row or every row of the bank was written
+   * - any transfer to 0x400 to 0x5FF with ``SPY_EN`` = 1
+     - the sixth access cycle (``A + 5``), so five wait states, whatever the
+       register and the response
 
 .. list-table:: SLVERR
    :header-rows: 1
@@ -936,8 +992,27 @@ valid while ``pready`` is high.
        pending, or the block is unlocked
    * - TABLE_CLEAR
      - both or neither of ROW and BANK set, or the row is past the table
+   * - 0x400 to 0x5FF
+     - ``SPY_EN`` = 0 (the window is not mapped, one wait state), or an
+       offset that is not a spy register
+   * - SPY_CTRL
+     - more than one of bits [3:0] set (higher bits are ignored); ARM or PLAY
+       while the spy is busy; TRIGGER while capture is not running or after a
+       trigger was taken; PLAY while unlocked or when the tag of entry FIRST
+       is ``ORBIT_LEN`` or more; STOP while neither capture nor playback runs
+   * - SPY_CONFIG, SPY_PLAY, PLAY_LANES_LO, PLAY_LANES_HI, SPY_TAG,
+       SPY_DATA_LO, SPY_DATA_HI, SPY_DATA_VALID
+     - write while the spy is busy
+   * - SPY_TAG, SPY_DATA_LO, SPY_DATA_HI, SPY_DATA_VALID
+     - read while the spy is busy
+   * - SPY_DATA_HI
+     - write with ``SPY_ADDR.RING`` = 1
+   * - SPY_ADDR
+     - LANE of LANES or more (RING 0) or of 2 or more (RING 1), or WORD of 9
+       or more, after the byte strobes
 
-A failed write changes nothing.
+A failed write changes nothing, and a failed read returns 0 and changes
+nothing (``SPY_ADDR`` does not advance).
 
 Configuration
 -------------
@@ -1006,6 +1081,352 @@ chosen bank. Parameters are not touched. The bank must be the shadow and not
 in use. This is how software repairs an uncorrectable row, which a
 read-modify-write refuses.
 
+Spy and playback
+----------------
+
+The spy records what the block saw and sent, and can send stored crossings
+back into the link checks. It keeps two rings of 64 entries. Entry e of the
+input ring holds one crossing as it was at the alignment point: the nine words
+of every lane with their valid bits. Entry e of the output ring holds the two
+output frames built from that same crossing, so the two rings pair entry by
+entry. Each entry also has a 12-bit BCN tag. Software reads the rings through
+an indirect window while the spy is idle or frozen, and can write the input
+ring and the tags. Playback replaces the words of selected lanes at the
+alignment point with stored crossings, so played words go through the frame
+checks exactly like live ones.
+
+In this section crossing n is at the alignment point in cycles ``R_n`` to
+``R_n + 8`` (see `Latency`_), and A is the first access cycle (``psel`` and
+``penable`` high) of an APB transfer. The spy acts on a register access in
+cycle ``A + 1``: a status read returns the state of that cycle, and a write or
+command takes effect at its end.
+
+Capture
+~~~~~~~
+
+Writing ``SPY_CTRL.ARM`` starts a capture. A crossing n is captured when
+capture is running in cycle ``R_n``, ARM was taken in cycle ``R_n`` or
+earlier, and the block is locked. Capture starts at entry ``NEXT`` and
+continues from one crossing to the next, so after lock the first crossing
+that can be captured is BCN 1 of the lock orbit. Crossings at the alignment
+point while the block is unlocked are not captured and do not advance the
+ring.
+
+When crossing n is captured into entry e (``e = NEXT``, after which ``NEXT``
+advances by one modulo 64):
+
+- input entry e, word k, lane l receives the lane's word and valid bit at the
+  alignment point in cycle ``R_n + k`` (k = 0..8), for every lane, whether it
+  is aligned, masked or bad (an unaligned lane presents the word at the tap
+  it last had: the tap of the last lock, 0 for a lane outside the window, or
+  of its last relock, and 0 after reset);
+- the tag of entry e receives the BCN of crossing n from the timing generator,
+  which is the BCN that the frame checks compare with;
+- output entry e, word k, lane o receives ``out_data[o]`` of cycle
+  ``R_n + 80 + k``. This is the frame of crossing n when the crossing is
+  processed, and zero words otherwise (crossings 0 and 1 of the lock orbit and
+  crossings cut by a resync have no frame). ``out_valid`` is not stored.
+
+A resync cuts the crossing at the alignment point. Words at the alignment
+point up to and including cycle A of the RESYNC write are captured, and the
+later words of that entry keep their old content. The cut crossing still
+counts as captured. Capture resumes with the first crossing after the next
+lock.
+
+``FILLED`` counts the crossings captured since the last ARM, up to 64. The
+oldest entry is ``START`` (the value of ``NEXT`` at ARM) while ``FILLED`` is
+below 64, and ``NEXT`` once the ring has wrapped. The newest is ``NEXT - 1``.
+
+Trigger and freeze
+~~~~~~~~~~~~~~~~~~
+
+While capture runs and no trigger has been taken, a trigger comes from
+``SPY_CTRL.TRIGGER`` or from an event source enabled in ``SPY_CONFIG``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Enable
+     - Event cycle c
+   * - TRIGGER command
+     - always
+     - ``A + 1``
+   * - lane error: the frame check of an aligned lane (masked or not) fails
+     - ``TRIG_LANE_ERROR``
+     - ``R_(m+1) + 1`` for the bad frame of crossing m
+   * - loss of alignment: a lane becomes unaligned after 3 bad frames
+     - ``TRIG_LANE_LOST``
+     - ``R_(m+1) + 1`` for the third bad frame in crossing m
+   * - uncorrectable table row: any CAL or JET read of either bank (datapath,
+       scrub, APB or checksum walk) that is uncorrectable
+     - ``TRIG_MEM_UE``
+     - ``MEM_RD_LATENCY + 2`` (6) cycles after the read is issued
+   * - failed commit: a commit ends with result MISMATCH, UE, PAST or RESYNC
+     - ``TRIG_COMMIT_FAIL``
+     - the first cycle in which ``CFG_STATUS.RESULT`` shows that result
+
+CANCELLED is not a failure, because software asked for it. The trigger
+crossing T is the crossing at the alignment point in cycle c if that crossing
+is captured, and otherwise the next crossing that is captured. So a lane error
+in crossing m gives ``T = m + 1``, and the bad frame sits in entry ``T - 1``.
+Triggers that come in the same cycle are one trigger. Further triggers are
+ignored until the next ARM.
+
+``SPY_CONFIG.POST_COUNT`` (N, 0 to 63) is the number of crossings captured
+after T. Capture ends once crossing ``L = T + N`` (in capture order) is
+complete, that is its word 8 is captured, or it is cut by a resync. With N = 0
+the trigger crossing is the newest entry, and with N = 63 it is the oldest.
+
+``SPY_CTRL.STOP`` ends a capture with or without a trigger. No crossing whose
+word 0 reaches the alignment point in cycle ``A + 1`` or later is captured. A
+crossing being captured then is completed and is the last one, L.
+
+The spy is frozen when capture has ended and the output words of L are
+written. ``FROZEN`` reads 1 from cycle ``R_L + 90``, or from cycle ``A + 2``
+of the STOP when no crossing was captured since ARM or the output of L was
+already written. Freezing changes no entry, and ``FROZEN`` stays set until the
+next ARM.
+
+Ring window
+~~~~~~~~~~~
+
+``SPY_ADDR`` selects one 64-bit ring word by RING (0 input, 1 output), ENTRY,
+WORD (0..8) and LANE (0..LANES-1 on the input ring, 0..1 on the output ring).
+The window uses a 65-bit holding word W (valid, high half, low half), which
+is 0 after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Effect
+   * - read SPY_DATA_LO
+     - W is loaded from the ring word at ``SPY_ADDR`` (the valid bit is 0 for
+       the output ring, which stores none), and W bits [31:0] are returned
+   * - read SPY_DATA_HI
+     - returns W bits [63:32], then ``SPY_ADDR`` advances
+   * - read SPY_DATA_VALID
+     - returns the valid bit of W in [0]
+   * - write SPY_DATA_LO, SPY_DATA_VALID
+     - updates W bits [31:0] or the valid bit (strobed bytes only)
+   * - write SPY_DATA_HI
+     - updates W bits [63:32], writes W with its valid bit to the input ring
+       word at ``SPY_ADDR``, then ``SPY_ADDR`` advances
+   * - read or write SPY_TAG
+     - the BCN tag of entry ENTRY in [11:0]
+
+``SPY_ADDR`` advances through the lanes of a word, then the words of an entry,
+then the entries: LANE increments, and past the last lane it returns to 0 and
+WORD increments. Past word 8, WORD returns to 0 and ENTRY increments modulo 64.
+RING does not change. So software reads a whole ring by setting ``SPY_ADDR``
+once and reading SPY_DATA_LO and SPY_DATA_HI in turn.
+
+The rings, the tags and W are reached only while the spy is not busy
+(``SPY_STATUS.BUSY`` clear): from the end of a capture or playback until the
+next ARM or PLAY. Any ring, tag or W access while busy returns SLVERR and
+changes nothing. Ring contents are not cleared by reset, so an entry reads
+undefined data until a capture or software has written it.
+
+Playback
+~~~~~~~~
+
+``SPY_PLAY`` gives the first entry F, the length C (``LENGTH + 1``, 1 to 64),
+LOOP and CAPTURE_OUT. ``PLAY_LANES`` selects the lanes. Writing
+``SPY_CTRL.PLAY`` starts playback in the waiting state. For every crossing n
+with ``R_n >= A + 4``, while waiting, the spy compares the BCN that crossing n
+will have with the tag of entry F:
+
+- if the tag is ``ORBIT_LEN`` or more, playback ends with result NO_BCN;
+- if they are equal, a pass starts with crossing n;
+- otherwise it keeps waiting.
+
+A pass plays entries F, F+1, ..., F+C-1 (modulo 64) on crossings n, n+1, ...,
+n+C-1. For each of these crossings and each selected lane l, the lane's word
+and valid bit at the alignment point in cycle ``R_(n+i) + k`` are replaced by
+input entry ``F + i``, word k, lane l and its valid bit. The replaced word is
+what the frame checks, the bad-frame run and the tower payload see, so a
+stored frame with a bad CRC, a wrong BCN or a low valid bit is flagged and
+zeroed like a live one, and a lane can lose its alignment from played frames.
+The deskew taps, the BC0 search for lock and relock, and the lanes that are
+not selected keep using the live input. A masked or unaligned lane stays bad
+whatever is played on it. A crossing replayed at its stored BCN passes every
+check of an aligned, unmasked lane unchanged.
+
+Every crossing of a pass carries the PLAYBACK flag in both output headers,
+also when ``PLAY_LANES`` is zero. Nothing else in the frame changes, and the
+latency stays exactly 72 cycles. With CAPTURE_OUT set, the output frame of
+the crossing that played entry ``F + i`` is written into output entry
+``F + i`` by the rule of `Capture`_ (``out_data`` of cycles ``R_(n+i) + 80 +
+k``), so one run can play a stored input and record its output. Tags and the
+input ring do not change.
+
+After a pass, playback ends with result DONE, or with LOOP set it waits again,
+starting with the decision for crossing ``n + C``. A pass therefore always
+starts at the stored BCN, and a loop plays one pass per orbit unless C equals
+``ORBIT_LEN``.
+
+``SPY_CTRL.STOP`` while waiting ends playback at once with result STOPPED.
+During a pass it makes the pass the last one, and playback ends with STOPPED
+after it. A pass whose first crossing n has ``R_n <= A + 3`` has started when
+the STOP is taken.
+
+``WAITING`` and ``PLAYING`` clear, and RESULT is set, in cycle ``R_L + 8``
+of the last played crossing L, or in cycle ``A + 2`` of a STOP while waiting.
+The spy stays busy until the output words of L would be written, cycle
+``R_L + 90``, whether CAPTURE_OUT is set or not, and at least until
+playback has ended.
+
+Special cases
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - resync (loss of lock) during capture
+     - the crossing at the alignment point is cut as described in
+       `Capture`_; capture pauses and resumes after the next lock, and a
+       pending trigger or post-trigger count carries over
+   * - resync while playback waits or plays
+     - playback ends with result RESYNC, which RESULT shows from cycle
+       ``A + 3`` of the RESYNC write; the crossing cut at the alignment point
+       is not processed, so it makes no difference whether its later words
+       are played or live
+   * - a lane loses alignment during playback
+     - nothing changes in the spy; the lane is bad for its crossings as
+       always and playback continues
+   * - a commit or rollback lands during capture or playback
+     - independent; every crossing uses its tagged bank, and the PLAYBACK flag
+       and the rings are unaffected
+   * - reset during capture or playback
+     - both stop at once; see `Reset`_
+
+Events and status
+~~~~~~~~~~~~~~~~~
+
+The spy reports to the monitor with one-cycle strobes: TRIGGERED when the
+trigger crossing is taken, FROZEN when ``FROZEN`` is set, PLAYBACK_DONE when
+playback ends with DONE or STOPPED, and PLAYBACK_ERROR when it ends with
+NO_BCN or RESYNC.
+
+.. list-table:: SPY_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - ARMED
+     - capture is running (from ARM until L is complete or cut)
+   * - [1]
+     - TRIGGERED
+     - a trigger was taken since the last ARM
+   * - [2]
+     - FROZEN
+     - capture has ended and every word of it is written
+   * - [3]
+     - WAITING
+     - playback waits for the crossing with the tag of entry F
+   * - [4]
+     - PLAYING
+     - a pass is running
+   * - [5]
+     - BUSY
+     - capture or playback runs, or ring words of it are still to be written
+   * - [10:8]
+     - RESULT
+     - result of the last playback: 0 NONE, 1 DONE, 2 STOPPED, 3 NO_BCN,
+       4 RESYNC
+
+.. list-table:: SPY_POSITION
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [5:0]
+     - NEXT
+     - entry that the next captured crossing is written into
+   * - [13:8]
+     - OLDEST
+     - oldest entry of the capture, ``START`` or ``NEXT`` as above (``NEXT``
+       when ``FILLED`` is 0)
+   * - [21:16]
+     - TRIGGER
+     - entry of the trigger crossing T, valid while TRIGGERED is set
+   * - [30:24]
+     - FILLED
+     - crossings captured since ARM, 0 to 64
+
+Spy registers
+~~~~~~~~~~~~~
+
+Offsets are from the register base, as in `Registers`_. Every RW register
+except ``SPY_ADDR`` returns SLVERR on a write while the spy is busy, so the
+settings of a capture or playback cannot change while it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x400
+     - SPY_CTRL
+     - W1
+     - [0] ARM, [1] TRIGGER, [2] PLAY, [3] STOP
+   * - 0x404
+     - SPY_CONFIG
+     - RW
+     - [5:0] POST_COUNT, [8] TRIG_LANE_ERROR, [9] TRIG_LANE_LOST,
+       [10] TRIG_MEM_UE, [11] TRIG_COMMIT_FAIL
+   * - 0x408
+     - SPY_STATUS
+     - RO
+     - see above
+   * - 0x40C
+     - SPY_POSITION
+     - RO
+     - see above
+   * - 0x410
+     - SPY_PLAY
+     - RW
+     - [5:0] FIRST, [13:8] LENGTH (C - 1), [16] LOOP, [17] CAPTURE_OUT
+   * - 0x414
+     - PLAY_LANES_LO
+     - RW
+     - played lanes 31..0
+   * - 0x418
+     - PLAY_LANES_HI
+     - RW
+     - [3:0] played lanes 35..32
+   * - 0x420
+     - SPY_ADDR
+     - RW
+     - [5:0] LANE, [11:8] WORD, [21:16] ENTRY, [24] RING
+   * - 0x424
+     - SPY_DATA_LO
+     - RW
+     - ring word bits [31:0]
+   * - 0x428
+     - SPY_DATA_HI
+     - RW
+     - ring word bits [63:32]
+   * - 0x42C
+     - SPY_DATA_VALID
+     - RW
+     - [0] valid bit of the ring word
+   * - 0x430
+     - SPY_TAG
+     - RW
+     - [11:0] BCN tag of entry ``SPY_ADDR.ENTRY``
+
+Every register resets to 0. Lane bits at or above LANES are not stored and
+read 0. Other offsets in 0x400 to 0x5FF are not mapped.
+
 Concurrent requests
 -------------------
 
@@ -1037,6 +1458,21 @@ Concurrent requests
        planned
    * - two lanes' BC0 events in one collection
      - counted in the same event
+   * - APB access to the rings, tags or window word while capture or
+       playback runs
+     - SLVERR; the rings are only reached while the spy is not busy
+   * - two trigger sources in one cycle, or a trigger while another is
+       waiting for a captured crossing
+     - one trigger; every later one is ignored until the next ARM
+   * - TRIGGER command after an event trigger that has not yet found a
+       captured crossing
+     - accepted and ignored
+   * - STOP in the decision cycle of a pass
+     - the pass plays and is the last one (see `Playback`_)
+   * - resync during capture or playback
+     - capture pauses, playback ends with RESYNC
+   * - commit or rollback during capture or playback
+     - independent
 
 Reset
 -----
@@ -1044,7 +1480,9 @@ Reset
 There is one clock domain and one reset. ``rst_n`` low clears all control
 state, unaligns the lanes, stops the timing, invalidates the output, points
 at bank A, sets both epochs to 0 and both parameter blocks to their reset
-values. When ``rst_n`` is released (through a 2-flop synchronizer) the block
+values. It also stops spy capture and playback and clears every spy register,
+tag, position and status field and the window word W. The spy ring SRAMs are
+not cleared, so an entry reads undefined data until it is written again. When ``rst_n`` is released (through a 2-flop synchronizer) the block
 clears both banks of every table to the all-zero codeword. During reset and
 the clear no APB transfer completes (``pready`` stays low), lane words are
 ignored and ``out_valid`` is low. An APB transfer that starts in the first
@@ -1070,3 +1508,12 @@ an SRAM number, so upsets can be injected by SRAM, row and physical bit.
      - JET bank A, position p
    * - 96 + p
      - JET bank B, position p
+   * - 128 + 3c + g (c = 0 to LANES/4-1, g = 0..2)
+     - spy input ring, lanes 4c to 4c+3, words 3g to 3g+2: word k of entry e
+       at row ``4e + k - 3g``, lane 4c+j at bits [64j+63:64j] (256 x 256)
+   * - 160
+     - spy input ring valid bits: word k of entry e at row ``16e + k``, lane
+       l at bit l (2048 x 39)
+   * - 161 + g (g = 0..2)
+     - spy output ring, words 3g to 3g+2: word k of entry e at row
+       ``4e + k - 3g``, output lane o at bits [64o+63:64o] (256 x 128)

@@ -136,6 +136,49 @@ package dct_pkg;
   localparam logic [APB_ADDR_W-1:0] WIN_CAL_B = 16'h8000;
   localparam logic [APB_ADDR_W-1:0] WIN_JET_B = 16'hA000;
   localparam int PARAM_WORDS = 9;
+
+  // Spy registers
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_CTRL = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_CONFIG = 16'h0404;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_STATUS = 16'h0408;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_POSITION = 16'h040C;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_PLAY = 16'h0410;
+  localparam logic [APB_ADDR_W-1:0] REG_PLAY_LANES_LO = 16'h0414;
+  localparam logic [APB_ADDR_W-1:0] REG_PLAY_LANES_HI = 16'h0418;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_ADDR = 16'h0420;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_DATA_LO = 16'h0424;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_DATA_HI = 16'h0428;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_DATA_VALID = 16'h042C;
+  localparam logic [APB_ADDR_W-1:0] REG_SPY_TAG = 16'h0430;
+
+  // Spy geometry and register fields
+  localparam int SPY_ENTRIES = 64;
+  localparam int SPY_ENTRY_W = 6;
+  localparam int SPY_COUNT_W = SPY_ENTRY_W + 1;
+  localparam int SPY_OUTPUT_DELAY = 80;
+  localparam int SPY_CTRL_ARM = 0;
+  localparam int SPY_CTRL_TRIGGER = 1;
+  localparam int SPY_CTRL_PLAY = 2;
+  localparam int SPY_CTRL_STOP = 3;
+  localparam int SPY_CONFIG_TRIG_LANE_ERROR = 8;
+  localparam int SPY_CONFIG_TRIG_LANE_LOST = 9;
+  localparam int SPY_CONFIG_TRIG_MEM_UE = 10;
+  localparam int SPY_CONFIG_TRIG_COMMIT_FAIL = 11;
+  localparam int SPY_PLAY_LENGTH_LSB = 8;
+  localparam int SPY_PLAY_LOOP = 16;
+  localparam int SPY_PLAY_CAPTURE_OUT = 17;
+  localparam int SPY_ADDR_WORD_LSB = 8;
+  localparam int SPY_ADDR_ENTRY_LSB = 16;
+  localparam int SPY_ADDR_RING = 24;
+
+  // Playback results in SPY_STATUS
+  typedef enum logic [2:0] {
+    PLAY_RESULT_NONE = 3'd0,
+    PLAY_RESULT_DONE = 3'd1,
+    PLAY_RESULT_STOPPED = 3'd2,
+    PLAY_RESULT_NO_BCN = 3'd3,
+    PLAY_RESULT_RESYNC = 3'd4
+  } dct_play_result_e;
   localparam logic [31:0] ID_VALUE = 32'h0DC7_0001;
 
   // Register windows served outside dct_cfg: MON at 0x0200-0x03FF, SPY at 0x0400-0x05FF

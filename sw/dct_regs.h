@@ -97,4 +97,65 @@
 #define DCT_PAR_PHI_OFFSET    0x20u
 #define DCT_PARAM_WORDS       9u
 
+/* Spy registers (present when CAPS.SPY is set) */
+#define DCT_REG_SPY_CTRL       0x0400u
+#define DCT_REG_SPY_CONFIG     0x0404u
+#define DCT_REG_SPY_STATUS     0x0408u
+#define DCT_REG_SPY_POSITION   0x040Cu
+#define DCT_REG_SPY_PLAY       0x0410u
+#define DCT_REG_PLAY_LANES_LO  0x0414u
+#define DCT_REG_PLAY_LANES_HI  0x0418u
+#define DCT_REG_SPY_ADDR       0x0420u
+#define DCT_REG_SPY_DATA_LO    0x0424u
+#define DCT_REG_SPY_DATA_HI    0x0428u
+#define DCT_REG_SPY_DATA_VALID 0x042Cu
+#define DCT_REG_SPY_TAG        0x0430u
+#define DCT_SPY_ENTRIES        64u
+#define DCT_SPY_WORDS          9u
+
+/* SPY_CTRL */
+#define DCT_SPY_CTRL_ARM     (1u << 0)
+#define DCT_SPY_CTRL_TRIGGER (1u << 1)
+#define DCT_SPY_CTRL_PLAY    (1u << 2)
+#define DCT_SPY_CTRL_STOP    (1u << 3)
+
+/* SPY_CONFIG */
+#define DCT_SPY_CONFIG_POST_COUNT(n)    ((n) & 0x3Fu)
+#define DCT_SPY_CONFIG_TRIG_LANE_ERROR  (1u << 8)
+#define DCT_SPY_CONFIG_TRIG_LANE_LOST   (1u << 9)
+#define DCT_SPY_CONFIG_TRIG_MEM_UE      (1u << 10)
+#define DCT_SPY_CONFIG_TRIG_COMMIT_FAIL (1u << 11)
+
+/* SPY_STATUS */
+#define DCT_SPY_STATUS_ARMED     (1u << 0)
+#define DCT_SPY_STATUS_TRIGGERED (1u << 1)
+#define DCT_SPY_STATUS_FROZEN    (1u << 2)
+#define DCT_SPY_STATUS_WAITING   (1u << 3)
+#define DCT_SPY_STATUS_PLAYING   (1u << 4)
+#define DCT_SPY_STATUS_BUSY      (1u << 5)
+#define DCT_SPY_STATUS_RESULT(v) (((v) >> 8) & 0x7u)
+
+/* Playback results */
+#define DCT_PLAY_RESULT_NONE    0u
+#define DCT_PLAY_RESULT_DONE    1u
+#define DCT_PLAY_RESULT_STOPPED 2u
+#define DCT_PLAY_RESULT_NO_BCN  3u
+#define DCT_PLAY_RESULT_RESYNC  4u
+
+/* SPY_POSITION */
+#define DCT_SPY_POSITION_NEXT(v)    ((v) & 0x3Fu)
+#define DCT_SPY_POSITION_OLDEST(v)  (((v) >> 8) & 0x3Fu)
+#define DCT_SPY_POSITION_TRIGGER(v) (((v) >> 16) & 0x3Fu)
+#define DCT_SPY_POSITION_FILLED(v)  (((v) >> 24) & 0x7Fu)
+
+/* SPY_PLAY */
+#define DCT_SPY_PLAY_FIRST(e)       ((e) & 0x3Fu)
+#define DCT_SPY_PLAY_LENGTH(c)      ((((c) - 1u) & 0x3Fu) << 8)
+#define DCT_SPY_PLAY_LOOP           (1u << 16)
+#define DCT_SPY_PLAY_CAPTURE_OUT    (1u << 17)
+
+/* SPY_ADDR */
+#define DCT_SPY_ADDR(ring, entry, word, lane) \
+  ((((ring) & 1u) << 24) | (((entry) & 0x3Fu) << 16) | (((word) & 0xFu) << 8) | ((lane) & 0x3Fu))
+
 #endif
