@@ -14,3 +14,5 @@ rtl/check/dct_rs_dec_chk.sv
 rtl/check/dct_sram_sp_chk.sv
 rtl/check/dct_srt_chk.sv
 rtl/check/dct_sum_chk.sv
+rtl/check/dct_spy_chk.sv
+rtl/check/dct_spy_ctrl_chk.sv

@@ -4,6 +4,7 @@ rtl/dct_pkg.sv
 rtl/dct_trig_pkg.sv
 rtl/dct_lnk_pkg.sv
 rtl/dct_mem_pkg.sv
+rtl/dct_spy_pkg.sv
 rtl/dct_cal.sv
 rtl/dct_cal_layer.sv
 rtl/dct_cfg.sv
@@ -30,6 +31,9 @@ rtl/dct_rs_enc.sv
 rtl/dct_rs_update.sv
 rtl/dct_rst_sync.sv
 rtl/dct_sram_sp.sv
+rtl/dct_spy.sv
+rtl/dct_spy_ctrl.sv
+rtl/dct_spy_ring.sv
 rtl/dct_srt.sv
 rtl/dct_srt_net.sv
 rtl/dct_sum.sv

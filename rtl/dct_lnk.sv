@@ -38,7 +38,17 @@ module dct_lnk
     output logic                     lnk_cfg_force_pending,
     output logic         [LANES-1:0] lnk_cfg_aligned,
     output logic         [LANES-1:0] lnk_mon_lane_error,
-    output dct_lnk_err_t             lnk_mon_errors
+    output dct_lnk_err_t             lnk_mon_errors,
+
+    // Spy tap at the alignment register, and playback words for it
+    output logic [       LANES-1:0]                  lnk_spy_valid_s1,
+    output logic [       LANES-1:0][LANE_WORD_W-1:0] lnk_spy_data_s1,
+    output logic [WORD_INDEX_W-1:0]                  lnk_spy_word_s1,
+    output logic [       BCN_W-1:0]                  lnk_spy_bcn_s1,
+    input  logic [       LANES-1:0]                  spy_lnk_play_enable,
+    input  logic [       LANES-1:0]                  spy_lnk_play_valid,
+    input  logic [       LANES-1:0][LANE_WORD_W-1:0] spy_lnk_play_data,
+    input  logic                                     spy_lnk_playback_s1
 );
 
   if (CORE != 8 && CORE != 16) begin : g_core_error
@@ -90,6 +100,11 @@ module dct_lnk
         .align_lane_lock_tap    (align_lane_lock_tap[lane]),
         .align_lane_lock_aligned(align_lane_lock_aligned[lane]),
         .align_lane_unlock      (cfg_lnk_resync),
+        .spy_lane_play_enable   (spy_lnk_play_enable[lane]),
+        .spy_lane_play_valid    (spy_lnk_play_valid[lane]),
+        .spy_lane_play_data     (spy_lnk_play_data[lane]),
+        .lane_spy_valid_s1      (lnk_spy_valid_s1[lane]),
+        .lane_spy_data_s1       (lnk_spy_data_s1[lane]),
         .lane_align_bc0_s0      (lane_align_bc0_s0[lane]),
         .lane_store_payload     (lane_store_payload[lane]),
         .lane_store_bad_s1      (lane_store_bad_s1[lane]),
@@ -168,11 +183,13 @@ module dct_lnk
       xing_q.lane_bad <= '0;
       xing_q.lane_bad[LANES-1:0] <= lane_store_bad_s1;
       xing_q.mem_ue <= 1'b0;
-      xing_q.playback <= 1'b0;
+      xing_q.playback <= spy_lnk_playback_s1;
     end
   end
 
   assign lnk_cal_xing = xing_q;
+  assign lnk_spy_word_s1 = timing_lane_word_s1;
+  assign lnk_spy_bcn_s1 = timing_lane_bcn_s1;
 
   // Error report of a checked crossing, one cycle in its phase 0
   dct_lnk_err_t errors_next;

@@ -29,6 +29,13 @@ module dct_lnk_lane
     input logic                    align_lane_lock_aligned,
     input logic                    align_lane_unlock,
 
+    // Spy tap and playback word
+    input  logic                   spy_lane_play_enable,
+    input  logic                   spy_lane_play_valid,
+    input  logic [LANE_WORD_W-1:0] spy_lane_play_data,
+    output logic                   lane_spy_valid_s1,
+    output logic [LANE_WORD_W-1:0] lane_spy_data_s1,
+
     // Results
     output logic                           lane_align_bc0_s0,
     output logic           [PAYLOAD_W-1:0] lane_store_payload,
@@ -150,7 +157,8 @@ module dct_lnk_lane
     end
   end
 
-  // Alignment register
+  // Alignment register. A played word replaces the deskewed one here, so it goes
+  // through the same checks.
   logic                   aligned_valid_s1;
   logic [LANE_WORD_W-1:0] aligned_data_s1;
 
@@ -158,15 +166,18 @@ module dct_lnk_lane
     if (!rst_n) begin
       aligned_valid_s1 <= 1'b0;
     end else if (lnk_lane_enable) begin
-      aligned_valid_s1 <= tap_valid;
+      aligned_valid_s1 <= spy_lane_play_enable ? spy_lane_play_valid : tap_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (lnk_lane_enable) begin
-      aligned_data_s1 <= tap_data;
+      aligned_data_s1 <= spy_lane_play_enable ? spy_lane_play_data : tap_data;
     end
   end
+
+  assign lane_spy_valid_s1 = aligned_valid_s1;
+  assign lane_spy_data_s1  = aligned_data_s1;
 
   // Running CRC over words 0 to 7
   logic                first_word_s1;

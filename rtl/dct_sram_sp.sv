@@ -55,6 +55,15 @@ module dct_sram_sp #(
         .wd_in  (ram_wdata),
         .rd_out (ram_rdata)
     );
+  end else if (DEPTH == 2048 && WIDTH == 39) begin : g_fakeram7_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk    (clk),
+        .ce_in  (ram_en),
+        .we_in  (ram_we),
+        .addr_in(ram_addr),
+        .wd_in  (ram_wdata),
+        .rd_out (ram_rdata)
+    );
   end else if (ARRAY_BITS > FLOP_ARRAY_MAX_BITS) begin : g_shape_error
     $error("dct_sram_sp: no ASAP7 macro for %0d x %0d", DEPTH, WIDTH);
   end else begin : g_flops

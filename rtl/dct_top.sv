@@ -47,9 +47,6 @@ module dct_top
   localparam int EG_SLOTS = CORE * CORE / 4;
   localparam int JET_SLOTS = CORE * CORE / 16;
 
-  // The spy is not built yet, so CAPS reports it absent in every build
-  localparam bit SPY_BUILT = 1'b0;
-
   logic rst_sync_n;
 
   // Link to calibration
@@ -63,6 +60,17 @@ module dct_top
   logic [LANES-1:0] lnk_cfg_aligned;
   logic [LANES-1:0] lnk_mon_lane_error;
   dct_lnk_err_t lnk_mon_errors;
+
+  // Spy tap and playback
+  logic [LANES-1:0] lnk_spy_valid_s1;
+  logic [LANES-1:0][LANE_WORD_W-1:0] lnk_spy_data_s1;
+  logic [dct_lnk_pkg::WORD_INDEX_W-1:0] lnk_spy_word_s1;
+  logic [BCN_W-1:0] lnk_spy_bcn_s1;
+  logic [LANES-1:0] spy_lnk_play_enable;
+  logic [LANES-1:0] spy_lnk_play_valid;
+  logic [LANES-1:0][LANE_WORD_W-1:0] spy_lnk_play_data;
+  logic spy_lnk_playback_s1;
+  dct_spy_event_t spy_mon_event;
 
   // Calibrated rows
   dct_tower_t [TPC-1:0] cal_all_row;
@@ -143,7 +151,15 @@ module dct_top
       .lnk_cfg_force_pending(lnk_cfg_force_pending),
       .lnk_cfg_aligned(lnk_cfg_aligned),
       .lnk_mon_lane_error(lnk_mon_lane_error),
-      .lnk_mon_errors(lnk_mon_errors)
+      .lnk_mon_errors(lnk_mon_errors),
+      .lnk_spy_valid_s1(lnk_spy_valid_s1),
+      .lnk_spy_data_s1(lnk_spy_data_s1),
+      .lnk_spy_word_s1(lnk_spy_word_s1),
+      .lnk_spy_bcn_s1(lnk_spy_bcn_s1),
+      .spy_lnk_play_enable(spy_lnk_play_enable),
+      .spy_lnk_play_valid(spy_lnk_play_valid),
+      .spy_lnk_play_data(spy_lnk_play_data),
+      .spy_lnk_playback_s1(spy_lnk_playback_s1)
   );
 
   dct_cal #(
@@ -282,7 +298,7 @@ module dct_top
   dct_cfg #(
       .CORE  (CORE),
       .EGM_EN(EGM_EN),
-      .SPY_EN(SPY_EN && SPY_BUILT)
+      .SPY_EN(SPY_EN)
   ) u_cfg (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -322,25 +338,63 @@ module dct_top
       .cfg_all_event(cfg_all_event)
   );
 
+  // Spy and playback drop out of the lite build, where dct_cfg leaves their window
+  // unmapped
+  if (SPY_EN) begin : g_spy
+    dct_spy #(
+        .CORE(CORE)
+    ) u_spy (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .lnk_spy_locked(lnk_cfg_locked),
+        .lnk_spy_word_s1(lnk_spy_word_s1),
+        .lnk_spy_bcn_s1(lnk_spy_bcn_s1),
+        .lnk_spy_valid_s1(lnk_spy_valid_s1),
+        .lnk_spy_data_s1(lnk_spy_data_s1),
+        .spy_lnk_play_enable(spy_lnk_play_enable),
+        .spy_lnk_play_valid(spy_lnk_play_valid),
+        .spy_lnk_play_data(spy_lnk_play_data),
+        .spy_lnk_playback_s1(spy_lnk_playback_s1),
+        .out_data(out_data),
+        .lnk_mon_lane_error(lnk_mon_lane_error),
+        .lnk_mon_errors(lnk_mon_errors),
+        .mem_mon_event(mem_mon_event),
+        .cfg_all_event(cfg_all_event),
+        .cfg_lnk_orbit_len(cfg_lnk_orbit_len),
+        .cfg_spy_req(cfg_spy_req),
+        .spy_cfg_rsp(spy_cfg_rsp),
+        .spy_mon_event(spy_mon_event)
+    );
+  end else begin : g_no_spy
+    logic unused_spy;
+
+    assign unused_spy = ^{cfg_spy_req, lnk_spy_valid_s1, lnk_spy_data_s1, lnk_spy_word_s1,
+                          lnk_spy_bcn_s1};
+    assign spy_lnk_play_enable = '0;
+    assign spy_lnk_play_valid = '0;
+    assign spy_lnk_play_data = '0;
+    assign spy_lnk_playback_s1 = 1'b0;
+    assign spy_cfg_rsp = '0;
+    assign spy_mon_event = '0;
+  end
+
   // The monitor is not built yet, so its event ports end here and nothing
   // raises the interrupt
   logic unused_monitor;
 
   assign unused_monitor = ^{lnk_mon_lane_error, lnk_mon_errors, mem_mon_event, cfg_all_event,
-                            cfg_mon_req, cfg_spy_req};
+                            cfg_mon_req, spy_mon_event};
   assign irq = 1'b0;
 
-  // Until the monitor and the spy are built, their windows answer with SLVERR
-  // in the cycle after each request
+  // Until the monitor is built, its window answers with SLVERR in the cycle
+  // after each request
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       mon_cfg_rsp <= '0;
-      spy_cfg_rsp <= '0;
     end else begin
-      mon_cfg_rsp.done <= cfg_mon_req.valid;
+      mon_cfg_rsp.done  <= cfg_mon_req.valid;
       mon_cfg_rsp.error <= cfg_mon_req.valid;
-      spy_cfg_rsp.done <= cfg_spy_req.valid;
-      spy_cfg_rsp.error <= cfg_spy_req.valid;
+      mon_cfg_rsp.rdata <= '0;
     end
   end
 
