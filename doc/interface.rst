@@ -1097,9 +1097,10 @@ checks exactly like live ones.
 
 In this section crossing n is at the alignment point in cycles ``R_n`` to
 ``R_n + 8`` (see `Latency`_), and A is the first access cycle (``psel`` and
-``penable`` high) of an APB transfer. The spy acts on a register access in
-cycle ``A + 1``: a status read returns the state of that cycle, and a write or
-command takes effect at its end.
+``penable`` high) of an APB transfer, or for a transfer that waits for the
+post-reset bank clear, the first such cycle after the clear. The spy acts on a
+register access in cycle ``A + 1``: a status read returns the state of that
+cycle, and a write or command takes effect at its end.
 
 Capture
 ~~~~~~~
@@ -1126,6 +1127,9 @@ advances by one modulo 64):
   ``R_n + 80 + k``. This is the frame of crossing n when the crossing is
   processed, and zero words otherwise (crossings 0 and 1 of the lock orbit and
   crossings cut by a resync have no frame). ``out_valid`` is not stored.
+
+``NEXT``, ``FILLED`` and the tag change in cycle ``R_n + 1`` and read their
+new values from cycle ``R_n + 2``.
 
 A resync cuts the crossing at the alignment point. Words at the alignment
 point up to and including cycle A of the RESYNC write are captured, and the
@@ -1171,7 +1175,8 @@ crossing T is the crossing at the alignment point in cycle c if that crossing
 is captured, and otherwise the next crossing that is captured. So a lane error
 in crossing m gives ``T = m + 1``, and the bad frame sits in entry ``T - 1``.
 Triggers that come in the same cycle are one trigger. Further triggers are
-ignored until the next ARM.
+ignored until the next ARM. TRIGGERED and ``SPY_POSITION.TRIGGER`` show the
+trigger from cycle ``c + 2``, or from ``R_T + 2`` when it waited for T.
 
 ``SPY_CONFIG.POST_COUNT`` (N, 0 to 63) is the number of crossings captured
 after T. Capture ends once crossing ``L = T + N`` (in capture order) is
@@ -1182,7 +1187,9 @@ the trigger crossing is the newest entry, and with N = 63 it is the oldest.
 word 0 reaches the alignment point in cycle ``A + 1`` or later is captured. A
 crossing being captured then is completed and is the last one, L.
 
-The spy is frozen when capture has ended and the output words of L are
+ARMED reads 0 from cycle ``R_L + 10``, from cycle ``A + 3`` of the RESYNC
+write when L is cut, or from cycle ``A + 2`` of a STOP when no crossing is
+being captured. The spy is frozen when capture has ended and the output words of L are
 written. ``FROZEN`` reads 1 from cycle ``R_L + 90``, or from cycle ``A + 2``
 of the STOP when no crossing was captured since ARM or the output of L was
 already written. Freezing changes no entry, and ``FROZEN`` stays set until the
@@ -1241,6 +1248,10 @@ will have with the tag of entry F:
 - if they are equal, a pass starts with crossing n;
 - otherwise it keeps waiting.
 
+The decision for crossing n is taken in cycle ``R_n - 2``, and a pass start
+(PLAYING) or an end with NO_BCN shows in ``SPY_STATUS`` from cycle
+``R_n - 1``.
+
 A pass plays entries F, F+1, ..., F+C-1 (modulo 64) on crossings n, n+1, ...,
 n+C-1. For each of these crossings and each selected lane l, the lane's word
 and valid bit at the alignment point in cycle ``R_(n+i) + k`` are replaced by
@@ -1275,7 +1286,8 @@ the STOP is taken.
 of the last played crossing L, or in cycle ``A + 2`` of a STOP while waiting.
 The spy stays busy until the output words of L would be written, cycle
 ``R_L + 90``, whether CAPTURE_OUT is set or not, and at least until
-playback has ended.
+playback has ended. After a resync, L is the cut crossing if its word 0
+reached the alignment point in cycle A of the RESYNC write or earlier.
 
 Special cases
 ~~~~~~~~~~~~~
