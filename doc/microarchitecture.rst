@@ -102,6 +102,22 @@ CORE*CORE/16``.
    * - ``mem_all_clear_done``
      - ``logic``
      - the post-reset clear of both banks is finished
+   * - ``lnk_spy_valid_s1``, ``lnk_spy_data_s1``, ``lnk_spy_word_s1``,
+       ``lnk_spy_bcn_s1``
+     - ``logic [LANES]``, ``logic [LANES][64]``, word index, BCN
+     - every cycle: the alignment register of every lane (the alignment point
+       one cycle later), its word index and the crossing's BCN
+   * - ``spy_lnk_play_enable``, ``spy_lnk_play_valid``, ``spy_lnk_play_data``
+     - ``logic [LANES]``, ``logic [LANES]``, ``logic [LANES][64]``
+     - per lane, a word and valid bit that replace the deskew tap in front of
+       the alignment register
+   * - ``spy_lnk_playback_s1``
+     - ``logic``
+     - with word 8 in the alignment register: the crossing was played, loaded
+       into ``lnk_cal_xing.playback``
+   * - ``cfg_spy_req`` / ``spy_cfg_rsp``
+     - ``dct_reg_req_t`` / ``dct_reg_rsp_t``
+     - the spy register window; ``done`` exactly three cycles after the request
 
 Latency budget
 --------------
@@ -140,3 +156,30 @@ every processed crossing by 70 cycles and takes the results at fixed points
 in their nine-cycle hold, and its checker asserts that their BCN is the
 crossing's BCN, so a unit that is late or early shows up as an assertion
 failure rather than as a moved frame.
+
+Spy
+---
+
+The spy taps the link alignment register, one cycle after the alignment point,
+and registers it once more before the ring write, so an input word is written
+two cycles after it was at the alignment point. A crossing's input uses 9 of the
+27 data SRAMs (one group of three words) in each cycle and the valid SRAM, and
+its output frame uses one of the three output SRAMs. Every captured or played
+crossing pushes a record (entry, write enable) when its word 0 enters the
+alignment register. The record comes out of a 79-cycle delay line with the first
+word of the crossing's output frame, so the output entry follows the input entry
+whatever the ring and playback do in between. At most nine records are in flight.
+
+Playback decides on a crossing when word 6 of the crossing before is in the
+alignment register. The SRAM read of word 0 is issued in that cycle, the read
+data is registered in the spy, and the word enters the alignment register in
+place of the deskewed word one cycle later, exactly when a live word 0 would.
+The BCN comparison with the tag of the first entry is registered one word
+earlier, so the decision itself is a single flop deep.
+
+The register window answers every access three cycles after the request. A
+read of SPY_DATA_LO reads the SRAM row in the second cycle and selects the word
+in the third, and a write of SPY_DATA_HI reads the row, merges the word and
+writes the row back in the fourth cycle. The rings have no write mask, hence the
+read-modify-write. The window is refused while the spy is busy, so it never
+meets a capture, playback or output write on an SRAM port.

@@ -53,11 +53,17 @@ its configuration.
   with incremental check update, row and bank clear, and a CRC-32 checksum walk.
 - Commit at a named orbit, rollback, drain of the old bank, epoch and
   CONFIGURED flag in every header.
+- Spy: rings of the last 64 crossings of the aligned input (every lane's nine
+  words with their valid bits) and of both output lanes, paired entry by
+  entry, frozen by a register or event trigger after 0 to 63 more crossings,
+  read and written through an indirect window; playback of stored crossings
+  on selected lanes from the crossing whose BCN matches the stored one, once
+  or in a loop, with the PLAYBACK flag in the headers (left out with
+  `SPY_EN=0`).
 - `CORE=8` builds a 16 x 16 grid with 16 lanes.
 
-Not built yet: spy and playback (`SPY_EN` has no effect and `CAPS.SPY` reads
-0), and the error counters and interrupt (`irq` stays low). See the known
-issues below.
+Not built yet: the error counters and interrupt (`irq` stays low). See the
+known issues below.
 
 ## Layout of the repository
 
@@ -137,7 +143,7 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
-| Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
+| Spy and playback have no model-based tests yet | the reference model of the spy and its top-level tests are written separately from the specification; only `top_spy_smoke` (CORE 8) runs today |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
