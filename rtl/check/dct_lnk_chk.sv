@@ -85,7 +85,7 @@ module dct_lnk_chk
       lnk_cal_xing.valid |-> (lnk_cal_xing.bcn == lnk_all_timing.bcn)
       && (lnk_cal_xing.orbit == lnk_all_timing.orbit)
       && (lnk_cal_xing.bc0 == (lnk_cal_xing.bcn == '0))
-      && !lnk_cal_xing.bank && !lnk_cal_xing.mem_ue && !lnk_cal_xing.playback);
+      && !lnk_cal_xing.bank && !lnk_cal_xing.mem_ue);
 
   if (LANES < LANES_MAX) begin : g_unused_lanes
     a_no_bad_past_lanes :

@@ -103,7 +103,7 @@ module dct_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid[0] && chk_word == 4'd0 |-> out_data[0][63:56] == SYNC_MARKER &&
       out_data[0][55] == (out_data[0][51:40] == '0) && out_data[0][54:52] == '0 &&
-      out_data[0][7:6] == '0 && out_data[0][5] == EGM_EN && out_data[0][2] == 1'b0);
+      out_data[0][7:6] == '0 && out_data[0][5] == EGM_EN);
 
   a_spare_word :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -132,6 +132,13 @@ which was not synthesized again.
 | dct_mem (with 40 fakeram7_64x256) | 234,007 | 23,881 | 92,644 | 387 |
 | dct_cfg | 5,304 | 534 | 667 | 840 |
 | dct_top | 1,577,566 | 146,774 | 258,578 | 387 |
+| dct_spy (with 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39), alone | 65,187 | 6,613 | 89,421 | 781 |
+
+dct_spy was synthesized on its own after the other rows (`make
+build/synth/full/dct_spy.v`, then `syn/synth/report.tcl` on that netlist),
+with hold +24 ps (ideal clock) and 1,281 pins over the slew or capacitance
+limits before buffering. The full design with the spy has not been
+synthesized and timed as a whole since, so the dct_top row is without it.
 
 For `make pnr` the reduced region is `CORE=8` (a 16 x 16 grid), run unit by
 unit. That target does not exist yet.
