@@ -955,9 +955,11 @@ valid while ``pready`` is high.
      - the read-modify-write finished
    * - TABLE_CLEAR
      - the row or every row of the bank was written
-   * - any transfer to 0x400 to 0x5FF with ``SPY_EN`` = 1
+   * - any transfer to a word-aligned address in 0x400 to 0x5FF with
+       ``SPY_EN`` = 1
      - the sixth access cycle (``A + 5``), so five wait states, whatever the
-       register and the response
+       register and the response (a misaligned address gets its SLVERR with
+       one wait state like any other)
 
 .. list-table:: SLVERR
    :header-rows: 1

@@ -246,6 +246,16 @@ review column refers to the rows of the design review table.
        locked and after a commit, including SLVERR responses
      - none
      - full
+   * - ``top_spy_smoke``
+     - Capture on a register trigger with 10 post-trigger crossings, every
+       input ring word checked against the frame the lane driver sent for the
+       entry's tag, every output entry's header against the tag, then a replay
+       of all 64 entries at their stored BCN with output capture, whose frames
+       must equal the captured ones apart from orbit, PLAYBACK flag and CRC.
+       The model does not cover the spy here, so it is switched off for the
+       spy part and the frames are checked for format only
+     - replay at the stored BCN
+     - CORE 8
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

@@ -131,7 +131,7 @@ void Bench::step() {
     apb_seen_.cycles = cycle_ - apb_start_;
     dct::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_, apb_seen_.slverr)
                                          : model_.apb_read(apb_addr_);
-    if (compare_apb_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
+    if (compare_apb_ && compare_model_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
       char text[200];
       std::snprintf(text, sizeof text,
                     "APB %s 0x%04x data 0x%08x: expected slverr %d rdata 0x%08x mask 0x%08x, seen slverr %d rdata 0x%08x",
@@ -383,7 +383,7 @@ void Bench::check_frame() {
     ++mismatched_;
   } else {
     const dct::ExpectedFrame& expected = frames.front();
-    if (!expected.matches(seen)) {
+    if (compare_model_ && !expected.matches(seen)) {
       ++mismatched_;
       // sort the differences so that one faulty unit does not hide the others
       bool egm_only = false;

@@ -71,6 +71,9 @@ class Bench {
   void start_traffic(uint32_t orbit_len, uint64_t delay = 20);
   bool wait_lock(uint64_t crossings = 200);
   void measure_phase0();
+  // Off while a test drives a unit the model does not cover: APB responses and
+  // output frames are then checked for format only
+  void compare_model(bool on) { compare_model_ = on; }
   // register accesses must then complete in their first access cycle
   void check_register_timing(bool on) { check_register_timing_ = on; }
   bool phase0_measured() const { return phase0_measured_; }
@@ -162,6 +165,7 @@ class Bench {
   bool was_locked_ = false;
   bool phase0_measured_ = false;
   bool compare_apb_ = true;
+  bool compare_model_ = true;
   bool first_access_ = false;
   bool check_register_timing_ = false;
   int earliest_skew_ = 0;

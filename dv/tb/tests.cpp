@@ -1,6 +1,7 @@
 // Top-level test scenarios
 
 #include <algorithm>
+#include <cinttypes>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -14,6 +15,12 @@ namespace tb {
 namespace {
 
 constexpr uint32_t kOrbit = 16;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "%016" PRIx64, value);
+  return text;
+}
 
 int pick(std::mt19937_64& rng, int low, int high) { return low + static_cast<int>(rng() % (high - low + 1)); }
 
@@ -901,6 +908,140 @@ void test_numpy(Bench& bench) {
   }
 }
 
+// Spy smoke: capture on a register trigger, read both rings back, replay them
+// at the stored BCN with output capture. The input grids depend on the BCN only,
+// so every captured lane word is known from the frame format, and the replayed
+// output must equal the captured output apart from the orbit, the PLAYBACK flag
+// and the CRC. The model does not cover the spy, so it is switched off for the
+// spy part and frames are checked for format only.
+void test_spy_smoke(Bench& bench) {
+  int core = bench.core();
+  int grid = bench.grid();
+  int lanes = bench.lanes().lanes();
+  auto grid_of_bcn = [core](uint64_t bcn) {
+    std::mt19937_64 local(1000 + bcn);
+    return physics_grid(core, local, 6, 3);
+  };
+  bench.lanes().set_generator([&](uint64_t crossing) { return grid_of_bcn(crossing % kOrbit); });
+  bring_up(bench, kOrbit, [&](int lane) { return lane % 5; });
+  configure(bench, unity_config(core));
+  bench.run_crossings(10);
+  bench.compare_model(false);
+
+  auto spy_address = [&](int ring, int entry, int word, int lane) {
+    if (!bench.write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(ring, entry, word, lane))) bench.error("SPY_ADDR write refused");
+  };
+  auto wait_idle = [&](const std::string& what) {
+    bench.run_until([&] { return (bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_BUSY) == 0; }, 9 * 200, what);
+  };
+
+  if ((bench.read(DCT_REG_CAPS) & DCT_CAPS_SPY) == 0) bench.error("CAPS.SPY is 0 in a build with the spy");
+  const int post = 10;
+  bench.expect_write(DCT_REG_SPY_CONFIG, DCT_SPY_CONFIG_POST_COUNT(post), false, "SPY_CONFIG");
+  bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM, false, "ARM");
+  if (!(bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_ARMED)) bench.error("ARMED not set after ARM");
+  bench.expect_write(DCT_REG_SPY_DATA_LO, 0, true, "ring access while capturing");
+  bench.run_crossings(70);
+  bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER, false, "TRIGGER");
+  wait_idle("spy freeze");
+  uint32_t status = bench.read(DCT_REG_SPY_STATUS);
+  if ((status & 0x3F) != (DCT_SPY_STATUS_TRIGGERED | DCT_SPY_STATUS_FROZEN))
+    bench.error("status after the freeze " + std::to_string(status));
+  uint32_t position = bench.read(DCT_REG_SPY_POSITION);
+  uint32_t next = DCT_SPY_POSITION_NEXT(position);
+  uint32_t trigger = DCT_SPY_POSITION_TRIGGER(position);
+  if (DCT_SPY_POSITION_FILLED(position) != 64 || DCT_SPY_POSITION_OLDEST(position) != next)
+    bench.error("ring not full after the freeze");
+  if (((next + 63 - trigger) & 63) != post) bench.error("post-trigger count not kept");
+
+  // input ring against the frames the lanes sent
+  std::vector<uint32_t> tags(64);
+  int input_errors = 0;
+  for (int entry = 0; entry < 64; ++entry) {
+    spy_address(0, entry, 0, 0);
+    tags[entry] = bench.read(DCT_REG_SPY_TAG);
+    LaneDriver::Grid towers = grid_of_bcn(tags[entry]);
+    for (int word = 0; word < 9; ++word) {
+      for (int lane = 0; lane < lanes; ++lane) {
+        uint32_t tower[16];
+        for (int t = 0; t < 16; ++t) {
+          int phi = 4 * (lane / (grid / 4)) + t / 4;
+          int eta = 4 * (lane % (grid / 4)) + t % 4;
+          tower[t] = towers[phi * grid + eta];
+        }
+        auto frame = build_lane_frame(lane, tags[entry], tags[entry] == 0, tower);
+        uint64_t low = bench.read(DCT_REG_SPY_DATA_LO);
+        uint32_t valid = bench.read(DCT_REG_SPY_DATA_VALID);
+        uint64_t high = bench.read(DCT_REG_SPY_DATA_HI);
+        uint64_t seen = (high << 32) | low;
+        if ((seen != frame[word] || valid != 1) && input_errors++ < 10)
+          bench.error("input entry " + std::to_string(entry) + " word " + std::to_string(word) + " lane " +
+                      std::to_string(lane) + " holds " + hex(seen) + " valid " + std::to_string(valid) +
+                      ", sent " + hex(frame[word]));
+      }
+    }
+  }
+
+  // output ring: the frame of the crossing in the same entry
+  auto read_output = [&](std::vector<std::array<uint64_t, 18>>& out) {
+    out.assign(64, {});
+    spy_address(1, 0, 0, 0);
+    for (int entry = 0; entry < 64; ++entry) {
+      for (int i = 0; i < 18; ++i) {
+        uint64_t low = bench.read(DCT_REG_SPY_DATA_LO);
+        uint64_t high = bench.read(DCT_REG_SPY_DATA_HI);
+        out[entry][i] = (high << 32) | low;
+      }
+    }
+  };
+  std::vector<std::array<uint64_t, 18>> captured;
+  read_output(captured);
+  int frames = 0;
+  for (int entry = 0; entry < 64; ++entry) {
+    uint64_t header = captured[entry][0];
+    if (header == 0) continue;
+    ++frames;
+    if ((header >> 56) != 0xBC || ((header >> 40) & 0xFFF) != tags[entry] || (header & 4u))
+      bench.error("output entry " + std::to_string(entry) + " header " + hex(header) + " for BCN " +
+                  std::to_string(tags[entry]));
+  }
+  if (frames != 64) bench.error("output ring holds " + std::to_string(frames) + " frames, expected 64");
+
+  // replay the whole ring, oldest first, on every lane
+  bench.expect_write(DCT_REG_SPY_PLAY,
+                     DCT_SPY_PLAY_FIRST(next) | DCT_SPY_PLAY_LENGTH(64) | DCT_SPY_PLAY_CAPTURE_OUT, false,
+                     "SPY_PLAY");
+  bench.expect_write(DCT_REG_PLAY_LANES_LO, 0xFFFFFFFFu, false, "PLAY_LANES_LO");
+  bench.expect_write(DCT_REG_PLAY_LANES_HI, 0xFu, false, "PLAY_LANES_HI");
+  bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY, false, "PLAY");
+  wait_idle("playback");
+  status = bench.read(DCT_REG_SPY_STATUS);
+  if (DCT_SPY_STATUS_RESULT(status) != DCT_PLAY_RESULT_DONE)
+    bench.error("playback result " + std::to_string(DCT_SPY_STATUS_RESULT(status)));
+  if (bench.last_lane_bad()) bench.error("a replayed crossing had a bad lane");
+
+  std::vector<std::array<uint64_t, 18>> replayed;
+  read_output(replayed);
+  for (int entry = 0; entry < 64; ++entry) {
+    for (int i = 0; i < 18; ++i) {
+      uint64_t expected = captured[entry][i];
+      uint64_t seen = replayed[entry][i];
+      int word = i / 2;
+      if (word == 0) {
+        expected = (expected & ~uint64_t{0xFFFFFF00}) | 4u;
+        seen &= ~uint64_t{0xFFFFFF00};
+      }
+      if (word == 8) continue;
+      if (seen != expected) {
+        bench.error("replayed output entry " + std::to_string(entry) + " word " + std::to_string(word) + " lane " +
+                    std::to_string(i % 2) + " is " + hex(seen) + ", captured " + hex(captured[entry][i]));
+        break;
+      }
+    }
+  }
+  bench.compare_model(true);
+}
+
 }  // namespace
 
 bool run_test(Bench& bench) {
@@ -930,6 +1071,7 @@ bool run_test(Bench& bench) {
       {"top_commit_scrub_ue", test_commit_scrub_ue},
       {"top_numpy", test_numpy},
       {"top_apb_timing", test_apb_timing},
+      {"top_spy_smoke", test_spy_smoke},
   };
   auto found = tests.find(bench.options().test);
   if (found == tests.end()) {
