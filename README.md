@@ -53,11 +53,17 @@ its configuration.
   with incremental check update, row and bank clear, and a CRC-32 checksum walk.
 - Commit at a named orbit, rollback, drain of the old bank, epoch and
   CONFIGURED flag in every header.
+- Spy: rings of the last 64 crossings of the aligned input (every lane's nine
+  words with their valid bits) and of both output lanes, paired entry by
+  entry, frozen by a register or event trigger after 0 to 63 more crossings,
+  read and written through an indirect window; playback of stored crossings
+  on selected lanes from the crossing whose BCN matches the stored one, once
+  or in a loop, with the PLAYBACK flag in the headers (left out with
+  `SPY_EN=0`).
 - `CORE=8` builds a 16 x 16 grid with 16 lanes.
 
-Not built yet: spy and playback (`SPY_EN` has no effect and `CAPS.SPY` reads
-0), and the error counters and interrupt (`irq` stays low). See the known
-issues below.
+Not built yet: the error counters and interrupt (`irq` stays low). See the
+known issues below.
 
 ## Layout of the repository
 
@@ -182,6 +188,13 @@ own ports. The other rows, and the dct_top row, predate both changes.
 | dct_mem (with 40 fakeram7_64x256) | 234,007 | 23,881 | 92,644 | 387 |
 | dct_cfg | 5,304 | 534 | 667 | 840 |
 | dct_top | 1,577,566 | 146,774 | 258,578 | 387 |
+| dct_spy (with 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39), alone | 65,187 | 6,613 | 89,421 | 781 |
+
+dct_spy was synthesized on its own after the other rows (`make
+build/synth/full/dct_spy.v`, then `syn/synth/report.tcl` on that netlist),
+with hold +24 ps (ideal clock) and 1,281 pins over the slew or capacitance
+limits before buffering. The full design with the spy has not been
+synthesized and timed as a whole since, so the dct_top row is without it.
 
 For `make pnr` the reduced region is `CORE=8` (a 16 x 16 grid), run unit by
 unit. That target does not exist yet.
@@ -193,7 +206,7 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
-| Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
+| Spy and playback have no model-based tests yet | the reference model of the spy and its top-level tests are written separately from the specification; only `top_spy_smoke` (CORE 8) runs today |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
