@@ -390,6 +390,20 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        BC0 to 1 crossing after it, on both sides of the decision point
      - commit meets an uncorrectable shadow row
      - CORE 8
+   * - ``top_drain_lane_loss``
+     - A swap, then three bad frames in a row on one lane from the third
+       crossing of the drain while every other lane carries traffic, the
+       lane unaligned while the old bank is still in use and aligned again
+       after the next BC0, four rounds with a different error kind each
+     - none
+     - CORE 8
+   * - ``top_drain_commit``
+     - Table, parameter and clear writes to the draining bank at once after a
+       swap (all SLVERR), then a COMMIT in the same drain that neither arms
+       nor fails before the drain ends, swaps back with the old epoch, and a
+       wrong checksum that gives MISMATCH only after the drain, five rounds
+     - old bank read while draining
+     - CORE 8
    * - ``top_apb_timing``
      - Every register read and written without wait states, before lock,
        locked and after a commit, including SLVERR responses

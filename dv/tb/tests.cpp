@@ -588,6 +588,137 @@ void test_drain(Bench& bench) {
   bench.run_crossings(crossings(bench, 30));
 }
 
+// A lane loses alignment while the old bank drains after a swap, relocks at the next BC0
+void test_drain_lane_loss(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  int lanes = bench.lanes().lanes();
+  bench.lanes().set_generator([&](uint64_t) { return physics_grid(core, rng, 8, 4); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  configure(bench, unity_config(core));
+  LaneDriver& driver = bench.lanes();
+  auto now = [&] { return (bench.cycle() - driver.base()) / 9; };
+  auto aligned = [&](int lane) {
+    uint32_t word = bench.read(lane < 32 ? DCT_REG_LANE_ALIGNED_LO : DCT_REG_LANE_ALIGNED_HI);
+    return (word >> (lane % 32) & 1u) != 0;
+  };
+
+  const LaneError kinds[] = {LaneError::kGarbage, LaneError::kCrc, LaneError::kBcn, LaneError::kValidDrop};
+  const int ahead = 2 + static_cast<int>(120 / kOrbit);
+  for (int round = 0; round < 4; ++round) {
+    Config config = random_config(rng, core);
+    config.params.epoch = static_cast<uint32_t>(0x61 + round);
+    bench.load_shadow(config, 4);
+    bench.dump_config(config);
+
+    // mid-orbit, so that the lanes and the calibration stage count the same orbit
+    bench.run_until([&] { return now() % kOrbit == kOrbit / 2; }, 9 * kOrbit, "mid-orbit");
+    uint64_t swap = (now() / kOrbit + ahead) * kOrbit;
+    int lane = pick(rng, 0, lanes - 1);
+    // three bad frames in a row, from the third crossing of the drain
+    for (uint64_t k = swap + 2; k < swap + 5; ++k) driver.inject(lane, k, kinds[round]);
+    bench.commit(ahead);
+
+    bench.run_until([&] { return now() >= swap + 7; }, 9 * 20, "the crossing after the bad frames");
+    if (aligned(lane)) bench.error("lane " + std::to_string(lane) + " still aligned after three bad frames");
+    if (!(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE)) bench.error("old bank free before the end of the drain");
+    bench.run_until([&] { return now() >= swap + kOrbit + 4; }, 9 * 2 * kOrbit, "the next BC0");
+    if (!aligned(lane)) bench.error("lane " + std::to_string(lane) + " did not relock at the next BC0");
+    if (DCT_CFG_STATUS_EPOCH(bench.status()) != config.params.epoch) bench.error("epoch after the swap");
+  }
+  bench.run_crossings(crossings(bench, 20));
+}
+
+// Poll a commit to its end. The walk waits while the shadow is in use, so the
+// commit can neither arm nor fail before the drain is over.
+uint32_t finish_commit(Bench& bench, uint64_t limit_crossings) {
+  uint64_t deadline = bench.cycle() + 9 * limit_crossings;
+  while (bench.cycle() < deadline) {
+    uint32_t status = bench.status();
+    bool busy = status & DCT_CFG_STATUS_BUSY;
+    bool in_use = status & DCT_CFG_STATUS_SHADOW_IN_USE;
+    if (!busy || (status & DCT_CFG_STATUS_ARMED)) bench.model().walk_done();
+    if (!busy) {
+      uint32_t result = DCT_CFG_STATUS_RESULT(status);
+      if (result != DCT_RESULT_OK && in_use) bench.error("commit failed while the shadow was in use");
+      return result;
+    }
+    if ((status & DCT_CFG_STATUS_ARMED) && in_use) bench.error("commit armed while the shadow was in use");
+    bench.run(2);
+  }
+  bench.error("timed out waiting for the commit to finish");
+  return 0xFF;
+}
+
+// Shadow writes and a COMMIT at once after a swap, while the old bank drains
+void test_drain_commit(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&](uint64_t) { return physics_grid(core, rng, 8, 4); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  Config first = random_config(rng, core);
+  first.params.epoch = 0x51;
+  configure(bench, first);
+  Config second = random_config(rng, core);
+  second.params.epoch = 0x52;
+  bench.load_shadow(second, 4);
+  bench.dump_config(second);
+  uint32_t epochs[2];
+  epochs[bench.model().active_bank()] = first.params.epoch;
+  epochs[bench.shadow_bank()] = second.params.epoch;
+
+  const int ahead = 2 + static_cast<int>(120 / kOrbit);
+  const uint64_t limit = static_cast<uint64_t>(ahead + 4) * kOrbit + 100;
+  auto request = [&](bool good_crc) {
+    bool ue = false;
+    uint32_t crc = bench.model().walk_crc(bench.shadow_bank(), ue);
+    if (!good_crc) crc ^= 1u << pick(rng, 0, 31);
+    bench.expect_write(DCT_REG_COMMIT_CRC, crc, false, "COMMIT_CRC");
+    bench.expect_write(DCT_REG_COMMIT_ORBIT, (bench.read(DCT_REG_ORBIT) + ahead) & 0xFFFFFF, false, "COMMIT_ORBIT");
+    bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+  };
+  request(true);
+  if (finish_commit(bench, limit) != DCT_RESULT_OK) bench.error("first commit did not swap");
+
+  // every COMMIT below is written during the drain of the swap before it
+  for (int round = 0; round < 5; ++round) {
+    int draining = bench.shadow_bank();
+    if (!(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE)) bench.error("old bank not in use just after the swap");
+    int row = pick(rng, 0, bench.model().table_rows(0) - 1);
+    bench.expect_write(static_cast<uint16_t>(DCT_WIN_CAL(draining) + 32 * row + 4 * pick(rng, 0, 6)),
+                       static_cast<uint32_t>(rng()), true, "CAL write to the draining bank");
+    row = pick(rng, 0, bench.model().table_rows(1) - 1);
+    bench.expect_write(static_cast<uint16_t>(DCT_WIN_JET(draining) + 32 * row + 4 * pick(rng, 0, 6)),
+                       static_cast<uint32_t>(rng()), true, "JET write to the draining bank");
+    bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(draining) + DCT_PAR_EPOCH), 0x77, true,
+                       "parameter write to the draining bank");
+    row = pick(rng, 0, bench.model().table_rows(0) - 1);
+    uint32_t clear = round % 2 ? DCT_TABLE_CLEAR_BANK : DCT_TABLE_CLEAR_ROW | static_cast<uint32_t>(row);
+    bench.expect_write(DCT_REG_TABLE_CLEAR, clear | (draining ? DCT_TABLE_CLEAR_BANK_B : 0), true,
+                       "clear of the draining bank");
+
+    bool good = round != 1;
+    request(good);
+    uint32_t status = bench.status();
+    uint32_t both = DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_SHADOW_IN_USE;
+    if ((status & both) != both) bench.error("COMMIT not pending during the drain");
+    uint32_t result = finish_commit(bench, limit);
+    if (!good) {
+      if (result != DCT_RESULT_MISMATCH) bench.error("wrong checksum during the drain did not fail with MISMATCH");
+      // a plain commit starts the next drain
+      request(true);
+      result = finish_commit(bench, limit);
+    }
+    if (result != DCT_RESULT_OK) {
+      bench.error("commit during the drain gave result " + std::to_string(result) + ", expected OK");
+      break;
+    }
+    if (DCT_CFG_STATUS_EPOCH(bench.status()) != epochs[bench.model().active_bank()])
+      bench.error("epoch after the swap back");
+  }
+  bench.run_crossings(crossings(bench, 20));
+}
+
 // Random commits under full traffic
 void test_commit_random(Bench& bench) {
   auto& rng = bench.rng();
@@ -924,6 +1055,8 @@ bool run_test(Bench& bench) {
       {"top_ue_repair", test_ue_repair},
       {"top_rollback", test_rollback},
       {"top_drain", test_drain},
+      {"top_drain_lane_loss", test_drain_lane_loss},
+      {"top_drain_commit", test_drain_commit},
       {"top_commit_random", test_commit_random},
       {"top_cal_ue", [](Bench& bench) { test_mem_ue(bench, 0); }},
       {"top_jet_ue", [](Bench& bench) { test_mem_ue(bench, 1); }},

@@ -196,7 +196,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
 | `top_apb_timing` fails | a register access at 0x0300 (the monitor window) takes 3 wait states where the test expects one; seen on the full and the CORE 8 build since the monitor and spy windows were added |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
-| `make coverage` fails on two missed cover points | no test loses a lane while the old bank drains after a swap, and no test requests a commit while the drain is still running (`c_lane_lost_while_draining`, `c_commit_during_drain`) |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
