@@ -121,7 +121,8 @@ from 0 to ``CORE-1``.
    * - ``irq``
      - out
      - 1
-     - interrupt (the monitor is not built yet, so ``irq`` stays low)
+     - interrupt, high while an enabled monitor status bit is set (see
+       `Counters and interrupt`_)
 
 Lane frame
 ----------
@@ -761,6 +762,11 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - RW
      - see below
      - banked parameters of bank B, 9 words
+   * - 0x200
+     - MON window
+     - see `Counters and interrupt`_
+     - 0
+     - monitor counters, status and interrupt enable
    * - 0x4000
      - CAL_A
      - RW
@@ -902,6 +908,8 @@ valid while ``pready`` is high.
      - the read-modify-write finished
    * - TABLE_CLEAR
      - the row or every row of the bank was written
+   * - monitor window
+     - the fifth access cycle (four wait states)
 
 .. list-table:: SLVERR
    :header-rows: 1
@@ -936,6 +944,8 @@ valid while ``pready`` is high.
        pending, or the block is unlocked
    * - TABLE_CLEAR
      - both or neither of ROW and BANK set, or the row is past the table
+   * - monitor window
+     - unmapped offset, or a write to a RO monitor register
 
 A failed write changes nothing.
 
@@ -1006,6 +1016,382 @@ chosen bank. Parameters are not touched. The bank must be the shadow and not
 in use. This is how software repairs an uncorrectable row, which a
 read-modify-write refuses.
 
+Counters and interrupt
+----------------------
+
+The monitor counts events reported by the link ingest, the table memory, the
+configuration unit, the output framer and the spy. Every counter saturates,
+and software reads them over APB and clears them all with one register write.
+Sticky status bits record each class of event, and ``irq`` is high while any
+status bit that software enabled is set. The registers sit in the window
+0x0200 to 0x03FF.
+
+Events
+~~~~~~
+
+Each event reaches the monitor in a cycle called its event cycle E, given in
+the table. Several events of one kind can arrive in the same cycle (up to
+``LANES`` lane errors of one kind, or a corrected read from every SRAM
+position), and every counter adds all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Event
+     - Event cycle E
+   * - link
+     - checks of crossing n, every lane and kind together
+     - ``A_n + 2``, the phase 0 of crossing n (see `Latency`_)
+   * - table memory
+     - a row read decoded (datapath, scrub or APB read)
+     - ``I + 6``, where I is the cycle the read was issued
+   * - table memory
+     - a write-back written in phase 8
+     - ``X + 2``, where X is the first cycle of that phase 8
+   * - table memory
+     - a correction dropped at its offer
+     - ``I + 6`` of the read that found it
+   * - table memory
+     - a pending write-back discarded by a write to its SRAM
+     - ``W + 2``, where W is the cycle of that write
+   * - configuration
+     - a commit or rollback result
+     - the first cycle in which CFG_STATUS.RESULT shows it
+   * - APB
+     - a response with ``pslverr``
+     - the cycle in which ``pready`` and ``pslverr`` are high
+   * - output
+     - a crossing's frames with MEM_UE or LANE_BAD in the header
+     - the cycle in which the header word is on ``out_data``
+   * - spy
+     - trigger, freeze, end of playback, playback error
+     - the cycle of the spy's strobe
+
+CAL datapath reads are issued in cycles ``P0 + k`` (k = 0 to 7, P0 the phase
+0 of the crossing), scrub reads and APB reads of a bank in use in the first
+cycle of a phase 8. For an APB table read, E is the cycle in which ``pready``
+of that transfer is high. Every event that belongs to an APB transfer (the
+decode of the row read by a table read or write, the discard that a table
+write or clear causes, and its SLVERR) has E at or before the cycle of its
+``pready``, so a monitor read issued after the transfer has completed
+includes it. The rows read by a commit's checksum walk all have E before the
+cycle in which CFG_STATUS shows the commit's result.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits wide, except the two 16-bit fields of each LANE
+register. A counter that would pass its maximum (0xFFFFFFFF, or 0xFFFF for a
+lane field) stays at the maximum, and the events beyond it are lost. All
+counters are read-only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - One count is
+   * - 0x240
+     - LANE_CRC
+     - a checked frame whose CRC check failed
+   * - 0x244
+     - LANE_MARKER
+     - a checked frame whose marker check failed
+   * - 0x248
+     - LANE_ID
+     - a checked frame whose lane ID check failed
+   * - 0x24C
+     - LANE_BCN
+     - a checked frame whose BCN check failed
+   * - 0x250
+     - LANE_BC0
+     - a checked frame whose BC0 check failed (BC0 missing or misplaced)
+   * - 0x254
+     - LANE_VALID
+     - a checked frame with a word whose valid was low
+   * - 0x258
+     - LANE_LOST
+     - a lane that lost alignment
+   * - 0x25C
+     - LANE_BAD
+     - a checked frame that failed any check
+   * - 0x260 + 4i
+     - MEM_CORR[i]
+     - a row read that was corrected, i = ``6*table + 3*bank + kind``
+   * - 0x290 + 4i
+     - MEM_UE[i]
+     - a row read that was uncorrectable, i as for MEM_CORR
+   * - 0x2C0
+     - WB_DONE
+     - a write-back written in phase 8
+   * - 0x2C4
+     - WB_DROPPED
+     - a correction that will not be written back
+   * - 0x2C8
+     - SCRUB_PASS_A
+     - a completed scrub pass over bank A
+   * - 0x2CC
+     - SCRUB_PASS_B
+     - a completed scrub pass over bank B
+   * - 0x2CC + 4c
+     - RESULT[c]
+     - a commit or rollback result with code c = 1 to 7 (OK at 0x2D0 to
+       ROLLBACK at 0x2E8)
+   * - 0x2EC
+     - SLVERR
+     - an APB response with ``pslverr``
+   * - 0x2F0
+     - OUT_MEM_UE
+     - a crossing whose output header has MEM_UE set
+   * - 0x2F4
+     - OUT_LANE_BAD
+     - a crossing whose output header has LANE_BAD set
+   * - 0x300 + 4l
+     - LANE[l]
+     - lane l, for l = 0 to ``LANES-1``: [15:0] BAD, a checked frame of the
+       lane that failed any check, and [31:16] LOST, the lane lost alignment
+
+In the MEM index, table is 0 for CAL and 1 for JET, bank is 0 for A and 1
+for B, and kind is 0 for datapath, 1 for scrub and 2 for APB reads. For
+example, MEM_UE of a JET row of bank B found by the scrubber is at
+``0x290 + 4*(6 + 3 + 1)`` = 0x2B8.
+
+Lane counts
+~~~~~~~~~~~
+
+A checked frame is one lane's frame in one processed crossing while the lane
+is aligned, masked lanes included, exactly as in `Frame checks`_. An
+unaligned lane and a crossing that is not processed count nothing. The six
+kind counters count per lane and per checked crossing, so a frame that fails
+the CRC and the BCN checks adds one to LANE_CRC, one to LANE_BCN, one to
+LANE_BAD and one to the BAD field of its LANE register. When 36 lanes carry a
+bad CRC in one crossing, LANE_CRC grows by 36. LANE_BAD always equals the
+sum of the BAD fields while no counter has saturated.
+
+A lane loses alignment when its third consecutive bad checked frame unaligns
+it (``BAD_RUN_UNLOCK``). The loss is counted in LANE_LOST and the lane's LOST
+field with the checks of that crossing. A lane that relocks at the BC0
+crossing right after that frame stays aligned and counts no loss. This can
+only happen when the third bad frame is the crossing with BCN
+``ORBIT_LEN-1``. A resync or a new lock that unaligns lanes counts nothing.
+
+Memory counts
+~~~~~~~~~~~~~
+
+Every row read goes through a decoder, and each read counts at most once, in
+MEM_CORR when the decoder corrected it and in MEM_UE when it found the row
+uncorrectable, however many bits were wrong. The bank is the bank the row was
+read from. The kind tells who read the row:
+
+- datapath: reads by the calibration stage (CAL) and the jet calibration (JET)
+  in phases 0 to 7 of the crossing's tagged bank;
+- scrub: scrub reads in phase 8;
+- APB: every other read, that is APB table reads (of the shadow in phases 0
+  to 7 or of a bank in use in phase 8), the read of the read-modify-write of
+  an APB table write, and the rows read by the checksum walk of a commit.
+
+A correctable upset in an active row is therefore counted by every datapath
+read of that row until its write-back has been written.
+
+Each corrected datapath or scrub read offers its correction to the
+write-back register of its SRAM position. WB_DONE counts the write-backs
+written in phase 8. WB_DROPPED counts every correction that is not written
+back: an offer that is not taken (the register is full, or the SRAM was
+written after the read was issued), a pending correction replaced by an
+offer of another row, and a pending correction discarded because its SRAM
+was written. So, with no clear and no saturation since reset, the corrected
+datapath and scrub reads equal WB_DONE plus WB_DROPPED plus the write-backs
+still pending (at most one per position). Reads of the APB kind offer
+nothing.
+
+After reset, every SRAM position scrubs row 0 of bank A, then row 0 of bank
+B, row 1 of bank A and so on, and after its last row (row 7 for CAL, row
+``CORE*4-1`` for JET) starts again at row 0. SCRUB_PASS_A counts one pass
+when every position (POS CAL positions and 2 JET positions) has scrubbed its
+last row of bank A at least once since the previous pass of bank A, or since
+reset for the first one. SCRUB_PASS_B does the same for bank B. The event
+cycle of a pass is that of the scrub read that completes it. CLEAR does not
+restart a pass.
+
+Configuration and output counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RESULT[c] counts the results of code c (see the commit results table) in the
+order they are written to CFG_STATUS.RESULT, also when the code repeats the
+previous one. A rollback that is cancelled or stopped by a resync counts as
+CANCELLED or RESYNC. SLVERR counts every APB response with ``pslverr``,
+whatever the address, monitor registers included. OUT_MEM_UE and
+OUT_LANE_BAD count processed crossings, once per crossing, since both output
+lanes carry the same header.
+
+Status and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+STATUS holds one sticky bit per event class. A bit is set by its event and
+stays set until software writes 1 to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - LANE_ERROR
+     - a checked frame that failed any check
+   * - 1
+     - ALIGN_LOST
+     - a lane that lost alignment
+   * - 2
+     - CAL_UE_A
+     - an uncorrectable CAL row read from bank A, any kind
+   * - 3
+     - CAL_UE_B
+     - an uncorrectable CAL row read from bank B
+   * - 4
+     - JET_UE_A
+     - an uncorrectable JET row read from bank A
+   * - 5
+     - JET_UE_B
+     - an uncorrectable JET row read from bank B
+   * - 6
+     - CORRECTED
+     - a corrected row read, any table, bank and kind
+   * - 7
+     - WB_DROPPED
+     - a correction counted in WB_DROPPED
+   * - 8
+     - COMMIT_DONE
+     - result OK
+   * - 9
+     - COMMIT_FAILED
+     - result MISMATCH, UE, PAST, CANCELLED or RESYNC
+   * - 10
+     - ROLLBACK_DONE
+     - result ROLLBACK
+   * - 11
+     - SLVERR
+     - an APB response with ``pslverr``
+   * - 12
+     - SPY_TRIGGERED
+     - the spy was triggered
+   * - 13
+     - SPY_FROZEN
+     - the spy froze its capture
+   * - 14
+     - PLAYBACK_DONE
+     - a playback ended
+   * - 15
+     - PLAYBACK_ERROR
+     - a playback failed
+   * - 16
+     - SATURATED
+     - a counter update that left a counter at its maximum
+
+SATURATED is set by every nonzero increment after which the counter holds
+its maximum, so it sets again when events keep arriving at a saturated
+counter after software cleared the bit. ENABLE has the same bit layout, and
+PENDING reads ``STATUS & ENABLE``. ``irq`` comes from a flop and is the OR of
+PENDING one cycle earlier.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - MON_STATUS
+     - W1C
+     - 0
+     - [16:0] status bits, write 1 to clear
+   * - 0x204
+     - MON_ENABLE
+     - RW
+     - 0
+     - [16:0] interrupt enable per status bit
+   * - 0x208
+     - MON_PENDING
+     - RO
+     - 0
+     - [16:0] ``STATUS & ENABLE``
+   * - 0x20C
+     - MON_CLEAR
+     - W1
+     - 0
+     - [0] COUNTERS, clears every counter
+   * - 0x210
+     - MON_INFO
+     - RO
+     - build
+     - [7:0] counter width (32), [15:8] LANE field width (16), [23:16] LANES
+   * - 0x240 to 0x2F4
+     - counters
+     - RO
+     - 0
+     - see the counter table
+   * - 0x300 to ``0x2FC + 4*LANES``
+     - LANE[l]
+     - RO
+     - 0
+     - [15:0] BAD, [31:16] LOST
+
+As everywhere, a write changes only strobed bytes. A W1C write clears the
+status bits that are 1 in strobed bytes, and MON_CLEAR acts only when byte 0
+is strobed with bit 0 set. MON_CLEAR reads 0. Every other offset of the
+window is unmapped: 0x214 to 0x23C, 0x2F8, 0x2FC and the LANE registers from
+``0x300 + 4*LANES`` up (0x390 at CORE 16, 0x340 at CORE 8).
+
+Every transfer to the window, read or write, OK or SLVERR, takes four wait
+states: ``pready`` is high in the fifth access cycle. A misaligned address is
+refused by the register file with SLVERR after one wait state, like any
+other.
+
+Timing of reads, clears and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let t be the access cycle of a monitor transfer, the first cycle with
+``psel`` and ``penable`` high. An event with cycle E is in its counters and
+status bits from cycle ``E + 3`` on.
+
+- A read returns the value of cycle ``t + 1``, so it includes every event
+  with ``E <= t - 2`` and no later one. PENDING and STATUS are read the same
+  way.
+- A MON_CLEAR write discards every event with ``E <= t - 2``. Events with
+  ``E = t - 1`` meet the clear in the same update and are counted, so from
+  cycle ``t + 2`` each counter holds exactly its events with ``E >= t - 1``.
+- A W1C write clears a bit for every event with ``E <= t - 2``. An event of
+  that bit with ``E = t - 1`` meets the write and keeps the bit set. From
+  cycle ``t + 2`` the bit is set exactly when such an event or a later one
+  has arrived.
+- A MON_ENABLE write takes effect in cycle ``t + 2``.
+- ``irq`` in cycle c is the OR of PENDING in cycle ``c - 1``. An event
+  raises it in cycle ``E + 4``, and a W1C or ENABLE write changes it from
+  cycle ``t + 3``.
+- SATURATED is set one cycle after the counter shows its maximum, that is
+  from ``E + 4`` for the event that saturated it, and raises ``irq`` from
+  ``E + 5``.
+
+Example: a lane with a bad CRC in crossing n has E = P0, its phase 0. A
+monitor read of LANE_CRC with access cycle ``P0 + 2`` or later includes it,
+one with access cycle ``P0 + 1`` does not. With LANE_ERROR enabled, ``irq``
+rises in cycle ``P0 + 4``.
+
+Reset
+~~~~~
+
+Reset clears every counter, STATUS, ENABLE, ``irq`` and the monitor's event
+pipeline, and it restarts the scrub pass tracking. Events in the pipeline at
+reset are lost. No transfer completes until the post-reset bank clear is
+done, and the first monitor read after reset returns 0 from every counter
+and status register.
+
 Concurrent requests
 -------------------
 
@@ -1037,6 +1423,13 @@ Concurrent requests
        planned
    * - two lanes' BC0 events in one collection
      - counted in the same event
+   * - MON_CLEAR and a counter increment
+     - events with ``E = t - 1`` are counted after the clear, earlier ones are
+       discarded (see `Timing of reads, clears and the interrupt`_)
+   * - W1C of a status bit and a new event of that bit
+     - an event with ``E = t - 1`` keeps the bit set
+   * - many events of one counter in one cycle
+     - all are counted, up to saturation
 
 Reset
 -----
@@ -1044,7 +1437,8 @@ Reset
 There is one clock domain and one reset. ``rst_n`` low clears all control
 state, unaligns the lanes, stops the timing, invalidates the output, points
 at bank A, sets both epochs to 0 and both parameter blocks to their reset
-values. When ``rst_n`` is released (through a 2-flop synchronizer) the block
+values, and it clears the monitor's counters, status, interrupt enable and
+``irq``. When ``rst_n`` is released (through a 2-flop synchronizer) the block
 clears both banks of every table to the all-zero codeword. During reset and
 the clear no APB transfer completes (``pready`` stays low), lane words are
 ignored and ``out_valid`` is low. An APB transfer that starts in the first

@@ -141,6 +141,62 @@ package dct_pkg;
   // Register windows served outside dct_cfg: MON at 0x0200-0x03FF, SPY at 0x0400-0x05FF
   localparam int UNIT_WINDOW_ADDR_W = 9;
 
+  // Monitor registers
+  localparam logic [APB_ADDR_W-1:0] REG_MON_STATUS = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_ENABLE = 16'h0204;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_PENDING = 16'h0208;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_CLEAR = 16'h020C;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_INFO = 16'h0210;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_LANE_KIND = 16'h0240;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_MEM_CORR = 16'h0260;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_MEM_UE = 16'h0290;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_WB_DONE = 16'h02C0;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_WB_DROPPED = 16'h02C4;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_SCRUB_PASS = 16'h02C8;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_RESULT = 16'h02CC;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_SLVERR = 16'h02EC;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_OUT_MEM_UE = 16'h02F0;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_OUT_LANE_BAD = 16'h02F4;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_LANE = 16'h0300;
+
+  // Monitor counter widths and layout
+  localparam int MON_COUNT_W = 32;
+  localparam int MON_LANE_COUNT_W = 16;
+  localparam int MON_LANE_KINDS = 8;
+  localparam int MON_READ_KINDS = 3;
+  localparam int MON_MEM_COUNTERS = 12;
+  localparam int MON_RESULTS = 7;
+
+  // Lane kind counters, in register order
+  localparam int MON_KIND_CRC = 0;
+  localparam int MON_KIND_MARKER = 1;
+  localparam int MON_KIND_LANE_ID = 2;
+  localparam int MON_KIND_BCN = 3;
+  localparam int MON_KIND_BC0 = 4;
+  localparam int MON_KIND_VALID = 5;
+  localparam int MON_KIND_LOST = 6;
+  localparam int MON_KIND_BAD = 7;
+
+  // Monitor status bits
+  localparam int MON_STATUS_W = 17;
+  localparam int MON_ST_LANE_ERROR = 0;
+  localparam int MON_ST_ALIGN_LOST = 1;
+  localparam int MON_ST_CAL_UE_A = 2;
+  localparam int MON_ST_CAL_UE_B = 3;
+  localparam int MON_ST_JET_UE_A = 4;
+  localparam int MON_ST_JET_UE_B = 5;
+  localparam int MON_ST_CORRECTED = 6;
+  localparam int MON_ST_WB_DROPPED = 7;
+  localparam int MON_ST_COMMIT_DONE = 8;
+  localparam int MON_ST_COMMIT_FAILED = 9;
+  localparam int MON_ST_ROLLBACK_DONE = 10;
+  localparam int MON_ST_SLVERR = 11;
+  localparam int MON_ST_SPY_TRIGGERED = 12;
+  localparam int MON_ST_SPY_FROZEN = 13;
+  localparam int MON_ST_PLAYBACK_DONE = 14;
+  localparam int MON_ST_PLAYBACK_ERROR = 15;
+  localparam int MON_ST_SATURATED = 16;
+
   // Banked parameter offsets inside a parameter block
   localparam int PAR_EPOCH = 0;
   localparam int PAR_EG_SEED_THR = 1;
@@ -334,7 +390,11 @@ package dct_pkg;
     logic playback_error;
   } dct_spy_event_t;
 
-  // Memory events for the monitor
+  // Memory events for the monitor. A decoded read is a scrub read, an APB
+  // read (apb, which includes every read of the maintenance decoder) or a
+  // datapath read (neither). wb_dropped is an offer not taken, wb_discarded a
+  // pending correction lost to a replacement or a write, and scrub_last the
+  // scrub read of the last row of a position.
   typedef struct packed {
     logic cal_corrected;
     logic cal_ue;
@@ -342,8 +402,17 @@ package dct_pkg;
     logic jet_ue;
     logic bank;
     logic scrub;
+    logic apb;
+    logic scrub_last;
     logic wb_dropped;
+    logic wb_discarded;
     logic wb_done;
   } dct_mem_event_t;
+
+  // Output frame events, one-cycle strobes with the header word
+  typedef struct packed {
+    logic mem_ue;
+    logic lane_bad;
+  } dct_out_event_t;
 
 endpackage

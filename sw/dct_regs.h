@@ -28,6 +28,75 @@
 #define DCT_REG_PARAM_A         0x0100u
 #define DCT_REG_PARAM_B         0x0180u
 
+/* Monitor registers */
+#define DCT_REG_MON_STATUS       0x0200u
+#define DCT_REG_MON_ENABLE       0x0204u
+#define DCT_REG_MON_PENDING      0x0208u
+#define DCT_REG_MON_CLEAR        0x020Cu
+#define DCT_REG_MON_INFO         0x0210u
+#define DCT_REG_MON_LANE_CRC     0x0240u
+#define DCT_REG_MON_LANE_MARKER  0x0244u
+#define DCT_REG_MON_LANE_ID      0x0248u
+#define DCT_REG_MON_LANE_BCN     0x024Cu
+#define DCT_REG_MON_LANE_BC0     0x0250u
+#define DCT_REG_MON_LANE_VALID   0x0254u
+#define DCT_REG_MON_LANE_LOST    0x0258u
+#define DCT_REG_MON_LANE_BAD     0x025Cu
+#define DCT_REG_MON_MEM_CORR_0   0x0260u
+#define DCT_REG_MON_MEM_UE_0     0x0290u
+#define DCT_REG_MON_WB_DONE      0x02C0u
+#define DCT_REG_MON_WB_DROPPED   0x02C4u
+#define DCT_REG_MON_SCRUB_PASS_A 0x02C8u
+#define DCT_REG_MON_SCRUB_PASS_B 0x02CCu
+#define DCT_REG_MON_SLVERR       0x02ECu
+#define DCT_REG_MON_OUT_MEM_UE   0x02F0u
+#define DCT_REG_MON_OUT_LANE_BAD 0x02F4u
+#define DCT_REG_MON_LANE_0       0x0300u
+
+/* Monitor read kinds and counter addresses */
+#define DCT_MON_TABLE_CAL   0u
+#define DCT_MON_TABLE_JET   1u
+#define DCT_MON_KIND_DATAPATH 0u
+#define DCT_MON_KIND_SCRUB    1u
+#define DCT_MON_KIND_APB      2u
+#define DCT_MON_MEM_INDEX(table, bank, kind) (6u * (table) + 3u * (bank) + (kind))
+#define DCT_REG_MON_MEM_CORR(table, bank, kind) \
+  (DCT_REG_MON_MEM_CORR_0 + 4u * DCT_MON_MEM_INDEX(table, bank, kind))
+#define DCT_REG_MON_MEM_UE(table, bank, kind) \
+  (DCT_REG_MON_MEM_UE_0 + 4u * DCT_MON_MEM_INDEX(table, bank, kind))
+#define DCT_REG_MON_RESULT(code) (0x02CCu + 4u * (code))
+#define DCT_REG_MON_LANE(lane) (DCT_REG_MON_LANE_0 + 4u * (lane))
+#define DCT_MON_LANE_BAD(v) ((v) & 0xFFFFu)
+#define DCT_MON_LANE_LOST(v) (((v) >> 16) & 0xFFFFu)
+#define DCT_MON_COUNT_MAX 0xFFFFFFFFu
+#define DCT_MON_LANE_COUNT_MAX 0xFFFFu
+
+/* MON_STATUS, MON_ENABLE and MON_PENDING */
+#define DCT_MON_LANE_ERROR     (1u << 0)
+#define DCT_MON_ALIGN_LOST     (1u << 1)
+#define DCT_MON_CAL_UE_A       (1u << 2)
+#define DCT_MON_CAL_UE_B       (1u << 3)
+#define DCT_MON_JET_UE_A       (1u << 4)
+#define DCT_MON_JET_UE_B       (1u << 5)
+#define DCT_MON_CORRECTED      (1u << 6)
+#define DCT_MON_WB_DROPPED     (1u << 7)
+#define DCT_MON_COMMIT_DONE    (1u << 8)
+#define DCT_MON_COMMIT_FAILED  (1u << 9)
+#define DCT_MON_ROLLBACK_DONE  (1u << 10)
+#define DCT_MON_SLVERR         (1u << 11)
+#define DCT_MON_SPY_TRIGGERED  (1u << 12)
+#define DCT_MON_SPY_FROZEN     (1u << 13)
+#define DCT_MON_PLAYBACK_DONE  (1u << 14)
+#define DCT_MON_PLAYBACK_ERROR (1u << 15)
+#define DCT_MON_SATURATED      (1u << 16)
+#define DCT_MON_STATUS_MASK    0x1FFFFu
+
+/* MON_CLEAR and MON_INFO */
+#define DCT_MON_CLEAR_COUNTERS (1u << 0)
+#define DCT_MON_INFO_COUNT_W(v) ((v) & 0xFFu)
+#define DCT_MON_INFO_LANE_COUNT_W(v) (((v) >> 8) & 0xFFu)
+#define DCT_MON_INFO_LANES(v) (((v) >> 16) & 0xFFu)
+
 /* Table windows, 32 bytes a row, words 0 to 6 mapped */
 #define DCT_WIN_CAL_A 0x4000u
 #define DCT_WIN_JET_A 0x6000u
