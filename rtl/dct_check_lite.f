@@ -7,6 +7,7 @@ rtl/check/dct_lnk_chk.sv
 rtl/check/dct_mem_chk.sv
 rtl/check/dct_mem_maint_chk.sv
 rtl/check/dct_mem_slice_chk.sv
+rtl/check/dct_mon_chk.sv
 rtl/check/dct_out_chk.sv
 rtl/check/dct_rs_dec_bind.sv
 rtl/check/dct_rs_dec_chk.sv

@@ -24,6 +24,9 @@ rtl/dct_lnk_timing.sv
 rtl/dct_mem.sv
 rtl/dct_mem_maint.sv
 rtl/dct_mem_slice.sv
+rtl/dct_mon.sv
+rtl/dct_mon_counter.sv
+rtl/dct_mon_events.sv
 rtl/dct_out.sv
 rtl/dct_rs_dec.sv
 rtl/dct_rs_enc.sv

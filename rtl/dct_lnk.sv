@@ -33,12 +33,14 @@ module dct_lnk
     output dct_xing_t                lnk_cal_xing,
 
     // Status
-    output logic                     lnk_cfg_locked,
-    output logic                     lnk_cfg_seeking,
-    output logic                     lnk_cfg_force_pending,
-    output logic         [LANES-1:0] lnk_cfg_aligned,
-    output logic         [LANES-1:0] lnk_mon_lane_error,
-    output dct_lnk_err_t             lnk_mon_errors
+    output logic                       lnk_cfg_locked,
+    output logic                       lnk_cfg_seeking,
+    output logic                       lnk_cfg_force_pending,
+    output logic           [LANES-1:0] lnk_cfg_aligned,
+    output logic           [LANES-1:0] lnk_mon_lane_error,
+    output dct_lnk_check_t [LANES-1:0] lnk_mon_lane_check,
+    output logic           [LANES-1:0] lnk_mon_lane_lost,
+    output dct_lnk_err_t               lnk_mon_errors
 );
 
   if (CORE != 8 && CORE != 16) begin : g_core_error
@@ -178,6 +180,9 @@ module dct_lnk
   dct_lnk_err_t errors_next;
   dct_lnk_err_t errors_q;
   logic [LANES-1:0] lane_error_q;
+  dct_lnk_check_t [LANES-1:0] lane_check_next;
+  dct_lnk_check_t [LANES-1:0] lane_check_q;
+  logic [LANES-1:0] lane_lost_q;
 
   always_comb begin
     errors_next = '0;
@@ -191,20 +196,33 @@ module dct_lnk
     errors_next.lane_relocked = |lane_lnk_relocked;
   end
 
+  // Failed checks per lane, only for checked bad frames
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_check_next[lane] = lane_lnk_error[lane] ? lane_lnk_check_s1[lane] : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       errors_q <= '0;
       lane_error_q <= '0;
+      lane_check_q <= '0;
+      lane_lost_q <= '0;
     end else if (timing_lane_check || timing_lane_relock || errors_q.valid
         || errors_q.lane_relocked) begin
       errors_q <= errors_next;
       lane_error_q <= lane_lnk_error;
+      lane_check_q <= lane_check_next;
+      lane_lost_q <= lane_lnk_lost;
     end
   end
 
   assign lnk_cfg_locked = align_all_locked;
   assign lnk_cfg_aligned = lane_lnk_aligned;
   assign lnk_mon_lane_error = lane_error_q;
+  assign lnk_mon_lane_check = lane_check_q;
+  assign lnk_mon_lane_lost = lane_lost_q;
   assign lnk_mon_errors = errors_q;
 
 endmodule

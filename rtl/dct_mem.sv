@@ -24,7 +24,8 @@ module dct_mem
     output logic                                mem_cfg_scrub_ue,
     output logic                                mem_cfg_scrub_ue_bank,
     output logic                                mem_all_clear_done,
-    output dct_mem_counts_t                     mem_mon_event
+    output dct_mem_counts_t                     mem_mon_event,
+    output dct_mem_mon_t                        mem_mon_counts
 );
 
   localparam int Slices = POS + JET_POSITIONS;
@@ -263,20 +264,18 @@ module dct_mem
   always_comb begin
     counts_s5 = '0;
     for (int slice = 0; slice <= Slices; slice++) begin
-      dct_mem_event_t event_bits;
       logic in_bank;
-      event_bits = event_s5[slice];
       for (int bank = 0; bank < BANKS; bank++) begin
-        in_bank = event_bits.bank == 1'(bank);
-        counts_s5.cal_corrected[bank] += EVENT_COUNT_W'(in_bank && event_bits.cal_corrected);
-        counts_s5.cal_ue[bank] += EVENT_COUNT_W'(in_bank && event_bits.cal_ue);
-        counts_s5.jet_corrected[bank] += EVENT_COUNT_W'(in_bank && event_bits.jet_corrected);
-        counts_s5.jet_ue[bank] += EVENT_COUNT_W'(in_bank && event_bits.jet_ue);
+        in_bank = event_s5[slice].bank == 1'(bank);
+        counts_s5.cal_corrected[bank] += EVENT_COUNT_W'(in_bank && event_s5[slice].cal_corrected);
+        counts_s5.cal_ue[bank] += EVENT_COUNT_W'(in_bank && event_s5[slice].cal_ue);
+        counts_s5.jet_corrected[bank] += EVENT_COUNT_W'(in_bank && event_s5[slice].jet_corrected);
+        counts_s5.jet_ue[bank] += EVENT_COUNT_W'(in_bank && event_s5[slice].jet_ue);
       end
-      counts_s5.wb_done += EVENT_COUNT_W'(event_bits.wb_done);
-      counts_s5.wb_dropped += EVENT_COUNT_W'(event_bits.wb_dropped);
+      counts_s5.wb_done += EVENT_COUNT_W'(event_s5[slice].wb_done);
+      counts_s5.wb_dropped += EVENT_COUNT_W'(event_s5[slice].wb_dropped || event_s5[slice].wb_discarded);
       counts_s5.scrub_ue +=
-          EVENT_COUNT_W'(event_bits.scrub && (event_bits.cal_ue || event_bits.jet_ue));
+          EVENT_COUNT_W'(event_s5[slice].scrub && (event_s5[slice].cal_ue || event_s5[slice].jet_ue));
     end
   end
 
@@ -285,6 +284,70 @@ module dct_mem
       mem_mon_event <= '0;
     end else if (mem_all_clear_done) begin
       mem_mon_event <= counts_s5;
+    end
+  end
+
+  // Scrub passes. A pass of a bank ends when every slice has scrubbed its last
+  // row of that bank since the previous pass.
+  logic [BANKS-1:0][Slices-1:0] scrub_last_s5;
+  logic [BANKS-1:0][Slices-1:0] scrub_seen;
+  logic [BANKS-1:0]             scrub_pass_s5;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_scrub_pass
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      assign scrub_last_s5[bank][slice] = event_s5[slice].scrub_last
+          && event_s5[slice].bank == 1'(bank);
+    end
+
+    assign scrub_pass_s5[bank] = (scrub_last_s5[bank] != '0)
+        && &(scrub_seen[bank] | scrub_last_s5[bank]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_seen[bank] <= '0;
+      end else if (scrub_last_s5[bank] != '0) begin
+        scrub_seen[bank] <= scrub_pass_s5[bank] ? '0 : scrub_seen[bank] | scrub_last_s5[bank];
+      end
+    end
+  end
+
+  // Monitor counts by table, bank and read kind. Both write-back losses of a
+  // slice can come in one cycle, so they are counted separately.
+  dct_mem_mon_t mon_counts_s5;
+
+  always_comb begin
+    mon_counts_s5 = '0;
+    for (int slice = 0; slice <= Slices; slice++) begin
+      logic [MON_READ_KINDS-1:0] kind_hit;
+      logic [TABLES-1:0] corrected_hit;
+      logic [TABLES-1:0] ue_hit;
+      kind_hit = {
+        event_s5[slice].apb, event_s5[slice].scrub, !event_s5[slice].apb && !event_s5[slice].scrub
+      };
+      corrected_hit = {event_s5[slice].jet_corrected, event_s5[slice].cal_corrected};
+      ue_hit = {event_s5[slice].jet_ue, event_s5[slice].cal_ue};
+      for (int table_index = 0; table_index < TABLES; table_index++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          for (int kind = 0; kind < MON_READ_KINDS; kind++) begin
+            mon_counts_s5.corrected[table_index][bank][kind] += MON_EVENT_W'(
+                corrected_hit[table_index] && kind_hit[kind] && event_s5[slice].bank == 1'(bank));
+            mon_counts_s5.ue[table_index][bank][kind] += MON_EVENT_W'(
+                ue_hit[table_index] && kind_hit[kind] && event_s5[slice].bank == 1'(bank));
+          end
+        end
+      end
+      mon_counts_s5.wb_done += MON_EVENT_W'(event_s5[slice].wb_done);
+      mon_counts_s5.wb_dropped += MON_EVENT_W'(event_s5[slice].wb_dropped)
+          + MON_EVENT_W'(event_s5[slice].wb_discarded);
+    end
+    mon_counts_s5.scrub_pass = scrub_pass_s5;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_mon_counts <= '0;
+    end else if (mem_all_clear_done) begin
+      mem_mon_counts <= mon_counts_s5;
     end
   end
 

@@ -495,6 +495,7 @@ module dct_mem_maint
     maint_mem_event_s4.jet_corrected = dec_valid_s4 && dec_tag_s4[1] && dec_corrected_s4;
     maint_mem_event_s4.jet_ue = dec_valid_s4 && dec_tag_s4[1] && dec_ue_s4;
     maint_mem_event_s4.bank = dec_tag_s4[0];
+    maint_mem_event_s4.apb = dec_valid_s4;
   end
 
 endmodule

@@ -21,6 +21,21 @@ package dct_mem_pkg;
     event_count_t             wb_dropped;
   } dct_mem_counts_t;
 
+  // Memory events of one cycle for the monitor, as counts. The read kind index
+  // is 0 datapath, 1 scrub, 2 APB, and the table index 0 CAL, 1 JET.
+  localparam int TABLES = 2;
+  localparam int MON_EVENT_W = 6;
+
+  typedef logic [MON_EVENT_W-1:0] mon_count_t;
+
+  typedef struct packed {
+    mon_count_t [TABLES-1:0][BANKS-1:0][MON_READ_KINDS-1:0] corrected;
+    mon_count_t [TABLES-1:0][BANKS-1:0][MON_READ_KINDS-1:0] ue;
+    mon_count_t                                             wb_done;
+    mon_count_t                                             wb_dropped;
+    logic [BANKS-1:0]                                       scrub_pass;
+  } dct_mem_mon_t;
+
   // Kinds of read that use a slice decoder
   typedef enum logic [1:0] {
     READ_DATAPATH = 2'd0,

@@ -357,7 +357,10 @@ module dct_mem_slice
     slice_mem_event_s4.jet_ue = TABLE_JET && dec_valid_s4 && dec_ue_s4;
     slice_mem_event_s4.bank = dec_tag_s4.bank;
     slice_mem_event_s4.scrub = dec_valid_s4 && dec_tag_s4.kind == READ_SCRUB;
-    slice_mem_event_s4.wb_dropped = (offer_s4 && !load_s4) || wb_killed_s4;
+    slice_mem_event_s4.apb = dec_valid_s4 && dec_tag_s4.kind == READ_APB;
+    slice_mem_event_s4.scrub_last = slice_mem_event_s4.scrub && dec_tag_s4.row == AddrW'(ROWS - 1);
+    slice_mem_event_s4.wb_dropped = offer_s4 && !load_s4;
+    slice_mem_event_s4.wb_discarded = wb_killed_s4 || (load_s4 && replace_s4 && !wb_free_s4);
     slice_mem_event_s4.wb_done = wb_go_s0;
   end
 

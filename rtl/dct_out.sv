@@ -12,20 +12,21 @@ module dct_out
     localparam int GRID   = CORE + 2 * HALO,
     localparam int LANES  = GRID * GRID / 16
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  dct_timing_t                                   lnk_all_timing,
-    input  dct_jet_t     [    TOP_N-1:0]                  srt_out_jets,
-    input  dct_eg_cand_t [    TOP_N-1:0]                  srt_out_cands,
-    input  logic                                          srt_out_valid,
-    input  dct_xing_t                                     srt_out_xing,
-    input  dct_sums_t                                     sum_out_sums,
-    input  logic                                          sum_out_valid,
-    input  dct_xing_t                                     sum_out_xing,
-    input  dct_params_t  [          1:0]                  cfg_all_params,
-    input  logic         [          1:0]                  cfg_out_configured,
-    output logic         [OUT_LANES-1:0]                  out_valid,
-    output logic         [OUT_LANES-1:0][LANE_WORD_W-1:0] out_data
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  dct_timing_t                                     lnk_all_timing,
+    input  dct_jet_t       [    TOP_N-1:0]                  srt_out_jets,
+    input  dct_eg_cand_t   [    TOP_N-1:0]                  srt_out_cands,
+    input  logic                                            srt_out_valid,
+    input  dct_xing_t                                       srt_out_xing,
+    input  dct_sums_t                                       sum_out_sums,
+    input  logic                                            sum_out_valid,
+    input  dct_xing_t                                       sum_out_xing,
+    input  dct_params_t    [          1:0]                  cfg_all_params,
+    input  logic           [          1:0]                  cfg_out_configured,
+    output logic           [OUT_LANES-1:0]                  out_valid,
+    output logic           [OUT_LANES-1:0][LANE_WORD_W-1:0] out_data,
+    output dct_out_event_t                                  out_mon_event
 );
 
   // Cycles after phase 0, which comes two cycles after word 8 at the alignment point.
@@ -329,5 +330,19 @@ module dct_out
       out_data  <= word_next;
     end
   end
+
+  // Header flags for the monitor, with the header word
+  dct_out_event_t event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_q <= '0;
+    end else if (frame_load || (event_q != '0)) begin
+      event_q.mem_ue   <= frame_load && header.mem_ue;
+      event_q.lane_bad <= frame_load && header.lane_bad;
+    end
+  end
+
+  assign out_mon_event = event_q;
 
 endmodule

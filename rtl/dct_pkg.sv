@@ -167,6 +167,19 @@ package dct_pkg;
   localparam int MON_MEM_COUNTERS = 12;
   localparam int MON_RESULTS = 7;
 
+  // Counters with wide increments, in register order from REG_MON_LANE_KIND
+  localparam int MON_WIDE_COUNTERS = 46;
+  localparam int MON_CNT_LANE_KIND = 0;
+  localparam int MON_CNT_MEM_CORR = 8;
+  localparam int MON_CNT_MEM_UE = 20;
+  localparam int MON_CNT_WB_DONE = 32;
+  localparam int MON_CNT_WB_DROPPED = 33;
+  localparam int MON_CNT_SCRUB_PASS = 34;
+  localparam int MON_CNT_RESULT = 35;
+  localparam int MON_CNT_SLVERR = 43;
+  localparam int MON_CNT_OUT_MEM_UE = 44;
+  localparam int MON_CNT_OUT_LANE_BAD = 45;
+
   // Lane kind counters, in register order
   localparam int MON_KIND_CRC = 0;
   localparam int MON_KIND_MARKER = 1;

@@ -8,7 +8,9 @@
 module dct_top
   import dct_pkg::*;
   import dct_lnk_pkg::dct_lnk_err_t;
+  import dct_lnk_pkg::dct_lnk_check_t;
   import dct_mem_pkg::dct_mem_counts_t;
+  import dct_mem_pkg::dct_mem_mon_t;
 #(
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
@@ -62,6 +64,8 @@ module dct_top
   logic lnk_cfg_force_pending;
   logic [LANES-1:0] lnk_cfg_aligned;
   logic [LANES-1:0] lnk_mon_lane_error;
+  dct_lnk_check_t [LANES-1:0] lnk_mon_lane_check;
+  logic [LANES-1:0] lnk_mon_lane_lost;
   dct_lnk_err_t lnk_mon_errors;
 
   // Calibrated rows
@@ -82,6 +86,7 @@ module dct_top
   logic mem_cfg_scrub_ue_bank;
   logic mem_all_clear_done;
   dct_mem_counts_t mem_mon_event;
+  dct_mem_mon_t mem_mon_counts;
 
   // Candidates and results
   dct_eg_cand_t [EG_SLOTS-1:0] egm_srt_cands;
@@ -97,6 +102,10 @@ module dct_top
   dct_sums_t sum_out_sums;
   logic sum_out_valid;
   dct_xing_t sum_out_xing;
+  dct_out_event_t out_mon_event;
+
+  // Spy events, all zero until the spy is connected
+  dct_spy_event_t spy_mon_event;
 
   // Configuration
   dct_params_t [1:0] cfg_all_params;
@@ -143,6 +152,8 @@ module dct_top
       .lnk_cfg_force_pending(lnk_cfg_force_pending),
       .lnk_cfg_aligned(lnk_cfg_aligned),
       .lnk_mon_lane_error(lnk_mon_lane_error),
+      .lnk_mon_lane_check(lnk_mon_lane_check),
+      .lnk_mon_lane_lost(lnk_mon_lane_lost),
       .lnk_mon_errors(lnk_mon_errors)
   );
 
@@ -257,7 +268,8 @@ module dct_top
       .cfg_all_params(cfg_all_params),
       .cfg_out_configured(cfg_out_configured),
       .out_valid(out_valid),
-      .out_data(out_data)
+      .out_data(out_data),
+      .out_mon_event(out_mon_event)
   );
 
   dct_mem #(
@@ -276,7 +288,8 @@ module dct_top
       .mem_cfg_scrub_ue(mem_cfg_scrub_ue),
       .mem_cfg_scrub_ue_bank(mem_cfg_scrub_ue_bank),
       .mem_all_clear_done(mem_all_clear_done),
-      .mem_mon_event(mem_mon_event)
+      .mem_mon_event(mem_mon_event),
+      .mem_mon_counts(mem_mon_counts)
   );
 
   dct_cfg #(
@@ -322,25 +335,38 @@ module dct_top
       .cfg_all_event(cfg_all_event)
   );
 
-  // The monitor is not built yet, so its event ports end here and nothing
-  // raises the interrupt
-  logic unused_monitor;
+  dct_mon #(
+      .CORE(CORE)
+  ) u_mon (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .lnk_mon_lane_error(lnk_mon_lane_error),
+      .lnk_mon_lane_check(lnk_mon_lane_check),
+      .lnk_mon_lane_lost(lnk_mon_lane_lost),
+      .mem_mon_counts(mem_mon_counts),
+      .cfg_all_event(cfg_all_event),
+      .out_mon_event(out_mon_event),
+      .spy_mon_event(spy_mon_event),
+      .cfg_mon_req(cfg_mon_req),
+      .mon_cfg_rsp(mon_cfg_rsp),
+      .irq(irq)
+  );
 
-  assign unused_monitor = ^{lnk_mon_lane_error, lnk_mon_errors, mem_mon_event, cfg_all_event,
-                            cfg_mon_req, cfg_spy_req};
-  assign irq = 1'b0;
+  assign spy_mon_event = '0;
 
-  // Until the monitor and the spy are built, their windows answer with SLVERR
-  // in the cycle after each request
+  // The spy is not built yet. Its trigger sources end here, and its window
+  // answers with SLVERR in the cycle after each request.
+  logic unused_spy;
+
+  assign unused_spy = ^{lnk_mon_errors, mem_mon_event, cfg_spy_req};
+
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      mon_cfg_rsp <= '0;
       spy_cfg_rsp <= '0;
     end else begin
-      mon_cfg_rsp.done <= cfg_mon_req.valid;
-      mon_cfg_rsp.error <= cfg_mon_req.valid;
       spy_cfg_rsp.done <= cfg_spy_req.valid;
       spy_cfg_rsp.error <= cfg_spy_req.valid;
+      spy_cfg_rsp.rdata <= '0;
     end
   end
 
