@@ -315,6 +315,9 @@ not checked. The frame is bad for that crossing if any of these holds:
    * - CRC
      - word 8 [15:0] differs from the CRC of words 0 to 7
 
+The checks use the data of every word as it was received, whether its valid
+was high or low, so a frame with a dropped word usually fails the CRC as well.
+
 After 3 consecutive bad frames (``BAD_RUN_UNLOCK``) the lane becomes
 unaligned. A good frame resets the run.
 
@@ -1069,9 +1072,18 @@ position), and every counter adds all of them.
      - the cycle of the spy's strobe
 
 CAL datapath reads are issued in cycles ``P0 + k`` (k = 0 to 7, P0 the phase
-0 of the crossing), scrub reads and APB reads of a bank in use in the first
-cycle of a phase 8. For an APB table read, E is the cycle in which ``pready``
-of that transfer is high. Every event that belongs to an APB transfer (the
+0 of the crossing), every CAL position reading its SRAM row k. JET rows are
+read only for slots that hold a jet seed, one row per seed, whether or not the
+jet ends up valid. JET position p (the slots with core eta below ``CORE/2``
+for p = 0) reads the seed of block row b and block column c in cycle ``P0 +
+27 + (CORE/8)*b + c % (CORE/8)``, where block row and column are core phi / 4
+and core eta / 4. Scrub reads and APB reads of a bank in use are issued in
+the first cycle of a phase 8, and a phase 8 that is held longer at lock still
+gives one access. For an APB table read, E is the cycle in which ``pready``
+of that transfer is high. A table write refused before it reaches the table
+(bank active, draining or locked) reads nothing. The checksum walk reads
+every row of both shadow tables once, also after an uncorrectable row and
+also when the commit has already failed for another reason. Every event that belongs to an APB transfer (the
 decode of the row read by a table read or write, the discard that a table
 write or clear causes, and its SLVERR) has E at or before the cycle of its
 ``pready``, so a monitor read issued after the transfer has completed
