@@ -102,6 +102,26 @@ CORE*CORE/16``.
    * - ``mem_all_clear_done``
      - ``logic``
      - the post-reset clear of both banks is finished
+   * - ``lnk_mon_lane_error``, ``lnk_mon_lane_check``, ``lnk_mon_lane_lost``
+     - ``logic [LANES]``, ``dct_lnk_check_t [LANES]``, ``logic [LANES]``
+     - one cycle at P0: per lane, a checked frame was bad, which checks failed,
+       and the lane lost alignment
+   * - ``mem_mon_counts``
+     - ``dct_mem_mon_t``
+     - every cycle: corrected and uncorrectable reads by table, bank and read
+       kind, write-backs done, corrections dropped and scrub passes, two
+       cycles after the decoder result (read issue + 6)
+   * - ``cfg_all_event``
+     - ``dct_cfg_event_t``
+     - one-cycle strobes: a commit or rollback result with its code, an APB
+       response and a SLVERR response
+   * - ``out_mon_event``
+     - ``dct_out_event_t``
+     - with the header word: MEM_UE and LANE_BAD of the crossing
+   * - ``cfg_mon_req`` / ``mon_cfg_rsp``
+     - ``dct_reg_req_t`` / ``dct_reg_rsp_t``
+     - a request to the monitor window in the cycle after the APB access
+       cycle, answered with ``done`` two cycles later
 
 Latency budget
 --------------
@@ -140,3 +160,26 @@ every processed crossing by 70 cycles and takes the results at fixed points
 in their nine-cycle hold, and its checker asserts that their BCN is the
 crossing's BCN, so a unit that is late or early shows up as an assertion
 failure rather than as a moved frame.
+
+Monitor
+-------
+
+dct_mon registers every event source twice before its counters, so all
+counters and status bits see an event three cycles after its strobe and the
+specification can give one rule for every source. The first stage adds the
+lane checks in groups of six lanes and decodes the commit result, and the
+second adds the group sums (at most 36 for a kind) and registers the memory
+counts again. The counters then do one saturating add of at most 6 bits into
+32 bits, which leaves the carry and a compare for saturation. Together with
+the OR of all saturation hits that sets SATURATED a cycle later, that is the
+longest path of the unit, about one 32-bit add.
+
+A clear keeps the increment of its own cycle (the counter loads the increment
+instead of zero), and a status bit keeps a set from its own W1C cycle. The
+read mux has two levels, 16 words per group and then 8 groups, each behind a
+flop, so a request is answered two cycles after it arrives and returns the
+counters of its own cycle. The width parameters ``COUNT_W`` and
+``LANE_COUNT_W`` only change in the unit testbench (``dv/unit/mon``), which
+runs a 8-bit and a 4-bit instance side by side to reach saturation and
+increments larger than the counter.
+

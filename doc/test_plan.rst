@@ -255,6 +255,33 @@ review column refers to the rows of the design review table.
      - ring of 80 rows
      - full
 
+Monitor unit test
+-----------------
+
+A 32-bit counter cannot saturate in a top-level simulation, and the cases
+where a clear or a W1C meets a new event need exact timing, so
+``dv/unit/mon`` runs dct_mon alone. Two instances with 8-bit and 4-bit counters (3-bit and 2-bit
+lane fields) see the same events, and a cycle model written from `Counters
+and interrupt` in the interface specification predicts every register
+response and ``irq`` in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``mon_unit``, ``mon_unit_s2``
+     - Random events from every source at three densities with random reads,
+       writes, W1C, enable and clear requests, unmapped and read-only
+       accesses; directed cases for a clear two and three cycles after an
+       event, a W1C two and three cycles after an event of its bit, all 36
+       lanes failing every check in one cycle, an increment larger than the
+       4-bit counter, saturation of counters and lane fields with SATURATED
+       and ``irq`` through the mask, every spy status bit, and resets in
+       mid-traffic with a request in the first cycle after each. The run fails
+       when one of these scenarios did not occur.
+
 The 200 commits of the requirements run as five seeds of 40 commits, so that
 each run stays near two minutes at the simulation speed of the full design
 (about 750 cycles a second). A single run of 200 takes ``+crossings=200`` and

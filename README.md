@@ -53,11 +53,15 @@ its configuration.
   with incremental check update, row and bank clear, and a CRC-32 checksum walk.
 - Commit at a named orbit, rollback, drain of the old bank, epoch and
   CONFIGURED flag in every header.
+- Saturating error counters (lane errors per lane and per kind, corrected and
+  uncorrectable reads by table, bank and read kind, write-backs, scrub passes,
+  commit results, SLVERR responses, flagged output frames), sticky W1C status
+  bits and a masked interrupt.
 - `CORE=8` builds a 16 x 16 grid with 16 lanes.
 
 Not built yet: spy and playback (`SPY_EN` has no effect and `CAPS.SPY` reads
-0), and the error counters and interrupt (`irq` stays low). See the known
-issues below.
+0, and the spy status bits of the monitor stay clear). See the known issues
+below.
 
 ## Layout of the repository
 
@@ -138,7 +142,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | Issue | Reason |
 | --- | --- |
 | Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
-| Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
+| The monitor has no top-level tests yet | the reference model of the counters and the top-level tests are written from the specification separately; only the unit testbench `dv/unit/mon` runs |
+| The top-level model does not know the monitor window | until the model is extended, reads of 0x0200 to 0x03FF are predicted as unmapped, and `top_active_write` and `top_apb_timing` use 0x0300 (now the RO register LANE 0, four wait states) as an unmapped address |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
