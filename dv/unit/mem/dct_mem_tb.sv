@@ -54,6 +54,7 @@ module dct_mem_tb
   dct_tbl_rsp_t                        mem_cfg_rsp;
   dct_walk_rsp_t                       mem_cfg_walk;
   dct_mem_counts_t                     mem_mon_event;
+  dct_mem_mon_t                        mem_mon_counts;
 
   assign tb_core = 8'(CORE);
 
@@ -95,7 +96,8 @@ module dct_mem_tb
       .mem_cfg_scrub_ue     (scrub_ue),
       .mem_cfg_scrub_ue_bank(scrub_ue_bank),
       .mem_all_clear_done   (clear_done),
-      .mem_mon_event        (mem_mon_event)
+      .mem_mon_event        (mem_mon_event),
+      .mem_mon_counts       (mem_mon_counts)
   );
 
   always_comb begin
