@@ -8,7 +8,9 @@
 module dct_top
   import dct_pkg::*;
   import dct_lnk_pkg::dct_lnk_err_t;
+  import dct_lnk_pkg::dct_lnk_check_t;
   import dct_mem_pkg::dct_mem_counts_t;
+  import dct_mem_pkg::dct_mem_mon_t;
 #(
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
@@ -61,6 +63,8 @@ module dct_top
   logic lnk_cfg_force_pending;
   logic [LANES-1:0] lnk_cfg_aligned;
   logic [LANES-1:0] lnk_mon_lane_error;
+  dct_lnk_check_t [LANES-1:0] lnk_mon_lane_check;
+  logic [LANES-1:0] lnk_mon_lane_lost;
   dct_lnk_err_t lnk_mon_errors;
 
   // Spy tap and playback
@@ -92,6 +96,7 @@ module dct_top
   logic mem_cfg_scrub_ue_bank;
   logic mem_all_clear_done;
   dct_mem_counts_t mem_mon_event;
+  dct_mem_mon_t mem_mon_counts;
 
   // Candidates and results
   dct_eg_cand_t [EG_SLOTS-1:0] egm_srt_cands;
@@ -107,6 +112,7 @@ module dct_top
   dct_sums_t sum_out_sums;
   logic sum_out_valid;
   dct_xing_t sum_out_xing;
+  dct_out_event_t out_mon_event;
 
   // Configuration
   dct_params_t [1:0] cfg_all_params;
@@ -155,6 +161,8 @@ module dct_top
       .lnk_cfg_force_pending(lnk_cfg_force_pending),
       .lnk_cfg_aligned(lnk_cfg_aligned),
       .lnk_mon_lane_error(lnk_mon_lane_error),
+      .lnk_mon_lane_check(lnk_mon_lane_check),
+      .lnk_mon_lane_lost(lnk_mon_lane_lost),
       .lnk_mon_errors(lnk_mon_errors),
       .lnk_spy_valid_s1(lnk_spy_valid_s1),
       .lnk_spy_data_s1(lnk_spy_data_s1),
@@ -277,7 +285,8 @@ module dct_top
       .cfg_all_params(cfg_all_params),
       .cfg_out_configured(cfg_out_configured),
       .out_valid(out_valid),
-      .out_data(out_data)
+      .out_data(out_data),
+      .out_mon_event(out_mon_event)
   );
 
   dct_mem #(
@@ -296,7 +305,8 @@ module dct_top
       .mem_cfg_scrub_ue(mem_cfg_scrub_ue),
       .mem_cfg_scrub_ue_bank(mem_cfg_scrub_ue_bank),
       .mem_all_clear_done(mem_all_clear_done),
-      .mem_mon_event(mem_mon_event)
+      .mem_mon_event(mem_mon_event),
+      .mem_mon_counts(mem_mon_counts)
   );
 
   dct_cfg #(
@@ -344,6 +354,23 @@ module dct_top
       .cfg_all_event(cfg_all_event)
   );
 
+  dct_mon #(
+      .CORE(CORE)
+  ) u_mon (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .lnk_mon_lane_error(lnk_mon_lane_error),
+      .lnk_mon_lane_check(lnk_mon_lane_check),
+      .lnk_mon_lane_lost(lnk_mon_lane_lost),
+      .mem_mon_counts(mem_mon_counts),
+      .cfg_all_event(cfg_all_event),
+      .out_mon_event(out_mon_event),
+      .spy_mon_event(spy_mon_event),
+      .cfg_mon_req(cfg_mon_req),
+      .mon_cfg_rsp(mon_cfg_rsp),
+      .irq(irq)
+  );
+
   // Spy and playback drop out of the lite build, where dct_cfg leaves their window
   // unmapped
   if (SPY_EN) begin : g_spy
@@ -382,26 +409,6 @@ module dct_top
     assign spy_lnk_playback_s1 = 1'b0;
     assign spy_cfg_rsp = '0;
     assign spy_mon_event = '0;
-  end
-
-  // The monitor is not built yet, so its event ports end here and nothing
-  // raises the interrupt
-  logic unused_monitor;
-
-  assign unused_monitor = ^{lnk_mon_lane_error, lnk_mon_errors, mem_mon_event, cfg_all_event,
-                            cfg_mon_req, spy_mon_event};
-  assign irq = 1'b0;
-
-  // Until the monitor is built, its window answers with SLVERR in the cycle
-  // after each request
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      mon_cfg_rsp <= '0;
-    end else begin
-      mon_cfg_rsp.done  <= cfg_mon_req.valid;
-      mon_cfg_rsp.error <= cfg_mon_req.valid;
-      mon_cfg_rsp.rdata <= '0;
-    end
   end
 
 endmodule

@@ -60,10 +60,11 @@ its configuration.
   on selected lanes from the crossing whose BCN matches the stored one, once
   or in a loop, with the PLAYBACK flag in the headers (left out with
   `SPY_EN=0`).
+- Saturating error counters (lane errors per lane and per kind, corrected and
+  uncorrectable reads by table, bank and read kind, write-backs, scrub passes,
+  commit results, SLVERR responses, flagged output frames), sticky W1C status
+  bits and a masked interrupt.
 - `CORE=8` builds a 16 x 16 grid with 16 lanes.
-
-Not built yet: the error counters and interrupt (`irq` stays low). See the
-known issues below.
 
 ## Layout of the repository
 
@@ -207,7 +208,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | Issue | Reason |
 | --- | --- |
 | Spy and playback have no model-based tests yet | the reference model of the spy and its top-level tests are written separately from the specification; only `top_spy_smoke` (CORE 8) runs today |
-| Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
+| The monitor has no top-level tests yet | the reference model of the counters and the top-level tests are written from the specification separately; only the unit testbench `dv/unit/mon` runs |
+| The top-level model does not know the monitor window | until the model is extended, reads of 0x0200 to 0x03FF are predicted as unmapped, and `top_active_write` and `top_apb_timing` use 0x0300 (now the RO register LANE 0, four wait states) as an unmapped address |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
 | `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
