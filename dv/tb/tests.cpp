@@ -7,13 +7,10 @@
 
 #include "bench.h"
 #include "dct_sram_dpi.h"
+#include "scenario.h"
 #include "stimulus.h"
 
 namespace tb {
-
-namespace {
-
-constexpr uint32_t kOrbit = 16;
 
 int pick(std::mt19937_64& rng, int low, int high) { return low + static_cast<int>(rng() % (high - low + 1)); }
 
@@ -43,7 +40,7 @@ void bring_up(Bench& bench, uint32_t orbit_len, const std::function<int(int)>& s
   bench.wait_lock();
 }
 
-void configure(Bench& bench, const Config& config, int apb_rows = 8) {
+void configure(Bench& bench, const Config& config, int apb_rows) {
   bench.load_shadow(config, apb_rows);
   bench.dump_config(config);
   bench.commit();
@@ -60,6 +57,13 @@ void make_uncorrectable(Bench& bench, int sram, int row) {
   bench.flip(sram, row, 9 * first + pick(bench.rng(), 0, 7));
   bench.flip(sram, row, 9 * second + pick(bench.rng(), 0, 7));
 }
+
+std::map<std::string, TestBody>& registered_tests() {
+  static std::map<std::string, TestBody> tests;
+  return tests;
+}
+
+namespace {
 
 // Smoke: lock at mixed skews, configure, physics traffic
 void test_smoke(Bench& bench) {
@@ -931,13 +935,19 @@ bool run_test(Bench& bench) {
       {"top_numpy", test_numpy},
       {"top_apb_timing", test_apb_timing},
   };
-  auto found = tests.find(bench.options().test);
-  if (found == tests.end()) {
-    std::printf("ERROR: unknown test '%s'\n", bench.options().test.c_str());
-    return false;
+  const std::string& name = bench.options().test;
+  auto found = tests.find(name);
+  if (found != tests.end()) {
+    found->second(bench);
+    return true;
   }
-  found->second(bench);
-  return true;
+  auto other = registered_tests().find(name);
+  if (other != registered_tests().end()) {
+    other->second(bench);
+    return true;
+  }
+  std::printf("ERROR: unknown test '%s'\n", name.c_str());
+  return false;
 }
 
 }  // namespace tb
