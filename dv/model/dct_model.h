@@ -4,8 +4,13 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
+#include <set>
 #include <string>
+#include <utility>
 #include <vector>
+
+#include "model_mon.h"
 
 namespace dct {
 
@@ -27,8 +32,12 @@ struct ApbResult {
   uint32_t rdata = 0;
   uint32_t rdata_mask = 0xFFFFFFFFu;  // prdata bits the design must match
   bool slverr_known = true;
+  // a counter the specification bounds only: prdata in [rdata, rdata_high]
+  bool ranged = false;
+  uint32_t rdata_high = 0;
   bool matches(bool seen_slverr, uint32_t seen_rdata) const {
     if (slverr_known && seen_slverr != slverr) return false;
+    if (ranged) return seen_rdata >= rdata && seen_rdata <= rdata_high;
     return ((seen_rdata ^ rdata) & rdata_mask) == 0;
   }
 };
@@ -137,6 +146,21 @@ class DctModel {
   Row physical_row(int sram, int row) const;
   void repair(int sram, int row);
 
+  // Monitor: access cycle of the APB transfer about to complete, the irq pin
+  // in the cycle just stepped (-1 when open), correctable rows whose repair
+  // the harness watches for in the SRAMs, and events of units outside the model
+  void apb_access(uint64_t cycle) {
+    apb_access_ = cycle;
+    apb_access_known_ = true;
+  }
+  int irq_expected() const;
+  MonRange mon_counter(int id) const;
+  std::vector<std::pair<int, int>> rows_awaiting_repair() const;
+  void repair_seen(int sram, int row);
+  void mon_status_event(int bit, uint64_t early, uint64_t late, bool optional = false);
+  int phase() const { return phase_; }
+  uint64_t last_phase8() const { return last_phase8_; }
+
   // Expected output
   std::deque<ExpectedFrame>& frames() { return frames_; }
   bool pop_frame(ExpectedFrame& frame);
@@ -144,6 +168,7 @@ class DctModel {
 
   // Tuning of timing the specification leaves open
   void set_phase0_offset(int cycles) { phase0_offset_ = cycles; }
+  int phase0_offset() const { return phase0_offset_; }
   void set_clear_cycles(int cycles) { clear_cycles_ = cycles; }
   void set_status_slack(int cycles) { status_slack_ = cycles; }
   void set_phase_slack(int cycles) { phase_slack_ = cycles; }
@@ -207,6 +232,25 @@ class DctModel {
 
   enum class CommitState { kIdle, kWalking, kArmed };
 
+  struct PendingLoss {
+    int lane;
+    uint64_t phase0;
+    uint64_t decide;
+  };
+
+  struct CalSweep {
+    uint64_t phase0;
+    int bank;
+    bool open;
+    int next = 0;  // next phase to read
+  };
+
+  struct JetReads {
+    int bank = 0;
+    uint64_t late = 0;
+    std::vector<int> rows;
+  };
+
   // link
   void seek_lock();
   void decide_lock();
@@ -222,8 +266,8 @@ class DctModel {
   // configuration
   void phase0_tick();
   void refresh_frame(Pending& pending, bool keep_options);
-  void commit_evaluate();
-  void commit_finish(uint32_t result);
+  void commit_evaluate(uint64_t late);
+  void commit_finish(uint32_t result, uint64_t late = UINT64_MAX);
   void swap_banks(bool by_commit);
   bool bank_in_use(int bank) const;
   bool shadow_locked() const;
@@ -233,6 +277,28 @@ class DctModel {
   ApbResult shadow_write_check(int bank, int seen_slverr) const;
   ApbResult table_access(uint16_t addr, bool write, uint32_t data, uint8_t strb, int seen_slverr);
   ApbResult table_clear(uint32_t value, int seen_slverr);
+  ApbResult apb_read_registers(uint16_t addr);
+  ApbResult apb_write_registers(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr);
+
+  // monitor events
+  void mon_reset();
+  void mon_cycle();
+  uint64_t access_cycle(uint64_t completion) const;
+  uint64_t mon_phase8_start(uint64_t cycle) const;
+  void mon_lane_checks(int lane, uint64_t phase0, unsigned failed, bool lost);
+  void mon_memory_read(int table, int bank, int kind, bool uncorrectable, uint64_t early, uint64_t late, bool optional);
+  void mon_datapath_read(int table, int bank, int sram, int row, uint64_t early, uint64_t late, bool optional);
+  void mon_flip(int sram, int row);
+  void mon_row_written(int sram, int row, uint64_t cycle);
+  void mon_tagged(const Pending& pending);
+  void mon_walk(int bank, uint64_t early, uint64_t late, bool partial);
+  void mon_result(uint32_t code, uint64_t early, uint64_t late);
+  void mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge);
+  void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge);
+  int mon_table_row(uint16_t addr, int& sram, int& index) const;
+  bool mon_clear_target(uint32_t value, int& sram, int& index) const;
+  static int addr_table(uint16_t addr);
+  static int addr_bank(uint16_t addr);
 
   // storage
   Row& sram_row(int sram, int row);
@@ -310,6 +376,20 @@ class DctModel {
 
   std::deque<Pending> in_flight_;
   std::deque<ExpectedFrame> frames_;
+
+  // monitor
+  MonModel mon_;
+  uint64_t apb_access_ = 0;
+  bool apb_access_known_ = false;
+  int previous_phase_ = 8;
+  uint64_t last_phase8_ = 0;
+  uint64_t pending_since_ = 0;  // acceptance of the pending commit or rollback
+  std::deque<PendingLoss> pending_losses_;
+  std::deque<CalSweep> cal_sweeps_;
+  std::deque<JetReads> jet_reads_;
+  std::set<std::pair<int, int>> awaiting_;
+  std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
+  mutable std::vector<int>* jet_read_log_ = nullptr;
 };
 
 }  // namespace dct

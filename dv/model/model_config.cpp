@@ -38,6 +38,8 @@ bool in_future(uint32_t target, uint32_t orbit) {
   return distance >= 1 && distance <= 0x7FFFFF;
 }
 
+uint64_t before(uint64_t cycle, uint64_t distance) { return cycle > distance ? cycle - distance : 0; }
+
 ApbResult error_response() {
   ApbResult result;
   result.slverr = true;
@@ -101,6 +103,9 @@ void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);
   sram_row(sram, index) = codec::encode(data);
+  mon_.end_exposure(sram, index, now_, false);
+  awaiting_.erase({sram, index});
+  episodes_.erase({sram, index});
 }
 
 uint32_t DctModel::walk_crc(int bank, bool& ue) const {
@@ -129,6 +134,7 @@ void DctModel::flip(int sram, int row, int bit) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth || bit < 0 || bit >= kRowBits) return;
   codec::flip_bit(sram_row(sram, row), bit);
   upset_[sram][row] = true;
+  mon_flip(sram, row);
   int bank = (sram % 64) >= 32 ? 1 : 0;
   uint64_t edge = now_ ? now_ - 1 : 0;
 
@@ -149,7 +155,7 @@ void DctModel::flip(int sram, int row, int bit) {
       uint64_t orbits = (commit_orbit_ - cal_orbit_) & 0xFFFFFF;
       uint64_t left = orbits * orbit_len_ > cal_bcn_ ? orbits * orbit_len_ - cal_bcn_ : 0;
       if (left > bound) {
-        commit_finish(kResultUe);
+        commit_finish(kResultUe, now_ + 9 * (bound + 2));
         commit_doomed_ = true;
       } else {
         commit_uncertain_ = true;
@@ -214,7 +220,7 @@ void DctModel::phase0_tick() {
   // the walk has no specified length, so by default it ends only when the harness reports it
   if (auto_walk_ && commit_ == CommitState::kWalking && !walk_reported_ &&
       !bank_in_use(1 - bank_.active)) {
-    commit_evaluate();
+    commit_evaluate(now_ + 400);
   }
 
   if (pending) {
@@ -242,6 +248,7 @@ void DctModel::phase0_tick() {
     frame.orbit = crossing.orbit;
     frames_.push_back(frame);
     refresh_frame(*pending, false);
+    mon_tagged(*pending);
   }
 }
 
@@ -258,28 +265,32 @@ void DctModel::swap_banks(bool by_commit) {
     bank_.result = kResultRollback;
     bank_.rollback_pending = false;
   }
+  mon_result(bank_.result, before(now_, 2), now_ + 20);
   walk_reported_ = true;
   config_changed_ = now_;
 }
 
-void DctModel::commit_evaluate() {
+void DctModel::commit_evaluate(uint64_t late) {
   walk_reported_ = true;
   bool ue = false;
   uint32_t crc = walk_crc(1 - bank_.active, ue);
+  mon_walk(1 - bank_.active, pending_since_, late, false);
   walk_crc_ = crc;
   walk_crc_known_ = !ue;
   if (ue) {
-    commit_finish(kResultUe);
+    commit_finish(kResultUe, late);
   } else if (crc != commit_crc_) {
-    commit_finish(kResultMismatch);
+    commit_finish(kResultMismatch, late);
   } else if (!in_future(commit_orbit_, cal_orbit_)) {
-    commit_finish(kResultPast);
+    commit_finish(kResultPast, late);
   } else {
     commit_ = CommitState::kArmed;
   }
 }
 
-void DctModel::commit_finish(uint32_t result) {
+void DctModel::commit_finish(uint32_t result, uint64_t late) {
+  if (commit_ == CommitState::kWalking && !walk_reported_) mon_walk(1 - bank_.active, pending_since_, now_, true);
+  mon_result(result, pending_since_, late == UINT64_MAX ? now_ + 20 : late);
   commit_ = CommitState::kIdle;
   bank_.rollback_pending = false;
   bank_.result = result;
@@ -288,7 +299,7 @@ void DctModel::commit_finish(uint32_t result) {
 }
 
 void DctModel::walk_done() {
-  if (commit_ == CommitState::kWalking) commit_evaluate();
+  if (commit_ == CommitState::kWalking) commit_evaluate(now_ ? now_ - 1 : 0);
 }
 
 void DctModel::resolve_commit(bool swapped) {
@@ -354,7 +365,7 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
 
 // APB
 
-ApbResult DctModel::apb_read(uint16_t addr) {
+ApbResult DctModel::apb_read_registers(uint16_t addr) {
   clear_done();
   if (addr & 3u) return error_response();
   if (addr >= DCT_WIN_CAL_A) return table_access(addr, false, 0, 0, -1);
@@ -417,7 +428,7 @@ ApbResult DctModel::apb_read(uint16_t addr) {
   return error_response();
 }
 
-ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr) {
+ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr) {
   clear_done();
   if (addr & 3u) return error_response();
   if (addr >= DCT_WIN_CAL_A) return table_access(addr, true, data, strb, seen_slverr);
@@ -490,6 +501,7 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
       if (command == DCT_CFG_CTRL_COMMIT) {
         if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
         commit_ = CommitState::kWalking;
+        pending_since_ = edge;
         walk_reported_ = false;
         commit_doomed_ = false;
         commit_uncertain_ = false;
@@ -503,6 +515,7 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
         if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || !locked_)
           return error_response();
         bank_.rollback_pending = true;
+        pending_since_ = edge;
         config_changed_ = edge;
       }
       return ok;

@@ -77,6 +77,11 @@ void DctModel::reset() {
 
   in_flight_.clear();
   frames_.clear();
+
+  previous_phase_ = 8;
+  last_phase8_ = 0;
+  awaiting_.clear();
+  mon_reset();
 }
 
 void DctModel::clear_done() {
@@ -143,6 +148,7 @@ void DctModel::cycle(const LaneInputs& inputs) {
          in_flight_.front().crossing.a_cycle + kLatency + kFrameWords <= now_)
     in_flight_.pop_front();
 
+  mon_cycle();
   ++now_;
 }
 
@@ -274,28 +280,38 @@ void DctModel::crossing_check(Crossing crossing) {
     bool bad = !lane.aligned;
     if (lane.aligned) {
       std::array<uint64_t, kFrameWords> words{};
-      bool frame_bad = false;
+      // failed checks in the order of the monitor's kind counters
+      unsigned failed = 0;
       for (int k = 0; k < kFrameWords; ++k) {
         bool valid = false;
         words[k] = lane_word(l, r_cycle - lane.tap + k, valid);
-        if (!valid) frame_bad = true;
+        if (!valid) failed |= 1u << kMonLaneValid;
       }
       uint64_t header = words[0];
-      if ((header >> 56) != 0xBC) frame_bad = true;
-      if (((header >> 32) & 0xFF) != static_cast<uint64_t>(l)) frame_bad = true;
-      if (((header >> 40) & 0xFFF) != crossing.bcn) frame_bad = true;
-      if (((header >> 55) & 1u) != static_cast<uint64_t>(crossing.bcn == 0)) frame_bad = true;
-      if ((words[8] & 0xFFFF) != codec::crc16_words(words.data(), 8)) frame_bad = true;
+      if ((header >> 56) != 0xBC) failed |= 1u << kMonLaneMarker;
+      if (((header >> 32) & 0xFF) != static_cast<uint64_t>(l)) failed |= 1u << kMonLaneId;
+      if (((header >> 40) & 0xFFF) != crossing.bcn) failed |= 1u << kMonLaneBcn;
+      if (((header >> 55) & 1u) != static_cast<uint64_t>(crossing.bcn == 0)) failed |= 1u << kMonLaneBc0;
+      if ((words[8] & 0xFFFF) != codec::crc16_words(words.data(), 8)) failed |= 1u << kMonLaneCrc;
+      bool frame_bad = failed != 0;
 
+      bool lost = false;
       if (frame_bad) {
         if (++lane.bad_run >= kBadRunUnlock) {
           lane = Lane{};
           mark_status_change();
+          lost = true;
         }
       } else {
         lane.bad_run = 0;
       }
       bad = frame_bad;
+
+      // a loss on the last crossing of the orbit is undone by a relock at the BC0 that follows
+      uint64_t phase0 = crossing.a_cycle + kMonPhase0;
+      bool orbit_end = crossing.bcn + 1 >= orbit_len_;
+      mon_lane_checks(l, phase0, failed, lost && !orbit_end);
+      if (lost && orbit_end) pending_losses_.push_back({l, phase0, crossing.a_cycle + 2});
 
       if (!bad && !((lane_mask_ >> l) & 1u)) {
         for (int t = 0; t < 16; ++t) {
@@ -322,6 +338,22 @@ void DctModel::crossing_check(Crossing crossing) {
 }
 
 void DctModel::do_resync() {
+  // crossings whose phase 0 (A_n + 2) is still to come are not processed
+  uint64_t edge = now_ ? now_ - 1 : 0;
+  bool dropped = false;
+  for (auto pending = in_flight_.begin(); pending != in_flight_.end();) {
+    if (!pending->tagged && pending->crossing.a_cycle + kMonPhase0 > edge) {
+      pending = in_flight_.erase(pending);
+      dropped = true;
+    } else {
+      ++pending;
+    }
+  }
+  if (dropped) {
+    drain_until_ = 0;
+    for (const Pending& pending : in_flight_)
+      drain_until_ = std::max(drain_until_, pending.crossing.a_cycle + kLatency + kFrameWords);
+  }
   for (int l = 0; l < kMaxLanes; ++l) lanes_[l] = Lane{};
   locked_ = false;
   collecting_ = false;

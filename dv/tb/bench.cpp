@@ -131,6 +131,7 @@ void Bench::step() {
     apb_seen_.cycles = cycle_ - apb_start_;
     dct::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_, apb_seen_.slverr)
                                          : model_.apb_read(apb_addr_);
+    last_expected_ = expected;
     if (compare_apb_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
       char text[200];
       std::snprintf(text, sizeof text,
@@ -139,22 +140,28 @@ void Bench::step() {
                     expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
       error(text);
     }
-    // A register access takes exactly one wait state
-    if (check_register_timing_ && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != 2 && !first_access_)
+    // A register access takes exactly one wait state, the monitor window four
+    bool monitor = !(apb_addr_ & 3u) && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u;
+    uint64_t wanted = monitor ? 5 : 2;
+    if ((check_register_timing_ || monitor) && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != wanted && !first_access_)
       error("register access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
             " wait states");
     first_access_ = false;
     apb_state_ = ApbState::kDone;
   }
   sample_outputs();
+  check_irq();
 
   top_->clk = 1;
   context_->timeInc(1);
   top_->eval();
   context_->timeInc(1);
+  bool access_next = apb_state_ == ApbState::kSetup;
   if (apb_state_ == ApbState::kSetup) apb_state_ = ApbState::kAccess;
+  watch_repairs();
 
   ++cycle_;
+  if (access_next) model_.apb_access(cycle_ - model_base_);
   if (cycle_ == 3) context_->assertOn(true);
   if (cycle_ % (9 * 64) == 0 && lanes_.running()) {
     uint64_t newest = cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0;
@@ -200,7 +207,7 @@ void Bench::assert_reset() {
   was_locked_ = false;
 }
 
-void Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
+ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
   top_->rst_n = 1;
   first_access_ = true;
   in_reset_ = false;
@@ -215,6 +222,7 @@ void Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) 
   apb_state_ = ApbState::kIdle;
   if (options_.verbose) note("first APB transfer after reset took " + std::to_string(cycle_ - start) + " cycles");
   if (cycle_ - start < 3) error("APB transfer completed during the post-reset bank clear");
+  return apb_seen_;
 }
 
 void Bench::reset(uint64_t low_cycles) {
@@ -243,6 +251,16 @@ ApbSeen Bench::apb(uint16_t addr, bool write, uint32_t data, uint8_t strb) {
   }
   apb_state_ = ApbState::kIdle;
   return apb_seen_;
+}
+
+ApbSeen Bench::apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data, uint8_t strb) {
+  if (cycle_ + 1 > access) error("APB transfer asked for a past access cycle");
+  while (cycle_ + 1 < access) step();
+  return apb(addr, write, data, strb);
+}
+
+uint64_t Bench::crossing_phase0(uint64_t crossing) const {
+  return lanes_.base() + 9 * crossing + earliest_skew_ + 12 + dct::kMonPhase0;
 }
 
 void Bench::expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what) {
@@ -301,6 +319,30 @@ void Bench::track_lock() {
     earliest_skew_ = earliest == 99 ? 0 : earliest;
   }
   was_locked_ = locked;
+}
+
+// The interrupt pin against the model, in every cycle the model can tell
+void Bench::check_irq() {
+  if (cycle_ == 0) return;
+  int expected = in_reset_ ? 0 : model_.irq_expected();
+  bool seen = top_->irq;
+  irq_seen_ = seen;
+  if (expected >= 0 && seen != (expected != 0))
+    error(std::string("irq ") + (seen ? "high" : "low") + " where the model expects it " + (expected ? "high" : "low"));
+}
+
+// Correctable rows are rewritten by a write-back in some phase 8. We watch
+// them in the SRAMs and tell the model in the cycle it happens.
+void Bench::watch_repairs() {
+  if (in_reset_) return;
+  for (const auto& [sram, row] : model_.rows_awaiting_repair()) {
+    std::vector<uint32_t> words;
+    if (!dct_sram_read_row(sram, row, words) || words.size() < 8) continue;
+    dct::Row clean = model_.clean_codeword(sram, row);
+    bool same = true;
+    for (int w = 0; w < 8 && same; ++w) same = words[w] == static_cast<uint32_t>(clean[w / 2] >> (32 * (w % 2)));
+    if (same) model_.repair_seen(sram, row);
+  }
 }
 
 // Output monitor

@@ -53,16 +53,20 @@ class Bench {
   bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void run_crossings(uint64_t crossings) { run(9 * crossings); }
   uint64_t cycle() const { return cycle_; }
+  // irq as sampled in the last cycle
+  bool irq() const { return irq_seen_; }
 
   // reset, with an APB transfer issued in the first cycle after it ends
   void reset(uint64_t low_cycles = 5);
   void assert_reset();
-  void release_reset_with_access(uint16_t addr, bool write, uint32_t data);
+  ApbSeen release_reset_with_access(uint16_t addr, bool write, uint32_t data);
 
   // APB, every response compared with the model
   ApbSeen apb(uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF);
   bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF) { return !apb(addr, true, data, strb).slverr; }
   uint32_t read(uint16_t addr) { return apb(addr, false).rdata; }
+  // the model's expectation of the last completed transfer
+  const dct::ApbResult& last_expected() const { return last_expected_; }
   // write and expect the response, counted as an error otherwise
   void expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what);
 
@@ -71,6 +75,11 @@ class Bench {
   void start_traffic(uint32_t orbit_len, uint64_t delay = 20);
   bool wait_lock(uint64_t crossings = 200);
   void measure_phase0();
+  // crossing k of the lane driver: the cycle of its phase 0, and the crossing now being sent
+  uint64_t crossing_phase0(uint64_t crossing) const;
+  uint64_t current_crossing() const { return cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0; }
+  // start an APB transfer so that its access cycle is the given cycle
+  ApbSeen apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF);
   // register accesses must then complete in their first access cycle
   void check_register_timing(bool on) { check_register_timing_ = on; }
   bool phase0_measured() const { return phase0_measured_; }
@@ -114,6 +123,8 @@ class Bench {
 
  private:
   void sample_outputs();
+  void check_irq();
+  void watch_repairs();
   void check_frame();
   void latency_check(uint64_t start, uint64_t header);
   void track_lock();
@@ -143,6 +154,8 @@ class Bench {
   uint8_t apb_strb_ = 0xF;
   uint64_t apb_start_ = 0;
   ApbSeen apb_seen_{};
+  dct::ApbResult last_expected_{};
+  bool irq_seen_ = false;
 
   // output monitor
   dct::FrameWords collecting_{};

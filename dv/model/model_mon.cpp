@@ -1,0 +1,851 @@
+// Monitor counters, status and interrupt, and the events that feed them
+
+#include "model_mon.h"
+
+#include <algorithm>
+
+#include "../../sw/dct_regs.h"
+#include "dct_model.h"
+#include "model_codec.h"
+
+namespace dct {
+
+namespace {
+
+// An event is in its counters from cycle E + 3, a read returns cycle t + 1
+constexpr uint64_t kVisible = 3;
+constexpr uint64_t kMemDecode = 6;
+constexpr uint64_t kWriteBack = 2;
+constexpr uint64_t kFoldMargin = 40;
+// JET datapath reads have no specified issue cycle, only that they come
+// after the crossing's phase 0 and before its output
+constexpr uint64_t kJetReadLate = 76;
+
+uint32_t strobe_bits(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; ++b) {
+    if ((strb >> b) & 1u) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+uint64_t before(uint64_t v, uint64_t distance) { return v > distance ? v - distance : 0; }
+
+}  // namespace
+
+// Event store
+
+void MonModel::reset(int lanes, int jet_rows_per_position) {
+  lanes_ = lanes;
+  jet_rows_ = jet_rows_per_position;
+  live_.clear();
+  folded_.assign(kMonCounters, MonRange{});
+  folded_bits_.assign(kMonStatusBits, 0);
+  exposures_.clear();
+  phase8_.clear();
+  disturbances_.clear();
+  clears_.clear();
+  w1c_.clear();
+  enables_.clear();
+}
+
+int MonModel::status_of(int counter) {
+  if (counter == kMonLaneBad) return 0;
+  if (counter == kMonLaneLost) return 1;
+  if (counter >= kMonMemUe && counter < kMonMemUe + 12) {
+    int index = counter - kMonMemUe;
+    return 2 + 2 * (index / 6) + (index / 3) % 2;
+  }
+  if (counter >= kMonMemCorr && counter < kMonMemCorr + 12) return 6;
+  if (counter == kMonWbDropped) return 7;
+  if (counter == kMonResult + 1) return 8;
+  if (counter >= kMonResult + 2 && counter <= kMonResult + 6) return 9;
+  if (counter == kMonResult + 7) return 10;
+  if (counter == kMonSlverr) return 11;
+  return -1;
+}
+
+void MonModel::add(const MonEvent& event) {
+  MonEvent copy = event;
+  if (copy.bit < 0 && copy.counter >= 0) copy.bit = status_of(copy.counter);
+  if (copy.amount == 0) return;
+  live_.push_back(copy);
+}
+
+void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
+  for (MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
+      exposure.end = std::max(cycle, exposure.start);
+      exposure.scrub_found = scrub_found && !exposure.uncorrectable;
+    }
+  }
+}
+
+bool MonModel::exposed(int sram, int row) const {
+  for (const MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) return true;
+  }
+  return false;
+}
+
+void MonModel::disturb(int table, int position, uint64_t early, uint64_t late) {
+  disturbances_.push_back({table, position, early, late});
+}
+
+// Events long past every read and every future clear go into plain counts
+void MonModel::fold(uint64_t now) {
+  if (now < kFoldMargin) return;
+  uint64_t settled = now - kFoldMargin;
+  uint64_t cut = clears_.empty() ? 0 : clears_.back().access - 1;
+  std::vector<MonEvent> keep;
+  keep.reserve(live_.size());
+  for (const MonEvent& event : live_) {
+    if (event.late > settled) {
+      keep.push_back(event);
+      continue;
+    }
+    if (event.counter >= 0 && event.late >= cut) {
+      MonRange& range = folded_[event.counter];
+      if (!event.optional && event.early >= cut) range.low += event.amount;
+      range.high += event.amount;
+    }
+    if (event.bit >= 0) {
+      uint64_t bit_cut = 0;
+      for (const Cut& write : w1c_) {
+        if ((write.bits >> event.bit) & 1u) bit_cut = write.access - 1;
+      }
+      if (event.late >= bit_cut) {
+        int state = !event.optional && event.early >= bit_cut ? 1 : 2;
+        int& folded = folded_bits_[event.bit];
+        folded = folded == 0 ? state : std::min(folded, state);
+      }
+    }
+  }
+  live_.swap(keep);
+  while (clears_.size() > 4) clears_.pop_front();
+}
+
+// Cuts of MON_CLEAR and W1C
+
+uint64_t MonModel::counter_cut(uint64_t v) const {
+  uint64_t cut = 0;
+  for (const Cut& clear : clears_) {
+    if (clear.access + 2 <= v) cut = clear.access - 1;
+  }
+  return cut;
+}
+
+uint64_t MonModel::bit_cut(int bit, uint64_t v) const {
+  uint64_t cut = 0;
+  for (const Cut& write : w1c_) {
+    if (((write.bits >> bit) & 1u) && write.access + 2 <= v) cut = write.access - 1;
+  }
+  return cut;
+}
+
+uint32_t MonModel::enable(uint64_t v) const {
+  uint32_t value = 0;
+  for (const auto& [access, bits] : enables_) {
+    if (access + 2 <= v) value = bits;
+  }
+  return value;
+}
+
+// Scrub schedule
+
+uint64_t MonModel::phase8_count(uint64_t first, uint64_t last) const {
+  if (last < first) return 0;
+  auto low = std::lower_bound(phase8_.begin(), phase8_.end(), first);
+  auto high = std::upper_bound(phase8_.begin(), phase8_.end(), last);
+  return high > low ? static_cast<uint64_t>(high - low) : 0;
+}
+
+MonRange MonModel::scrub_reads(int table, int position, uint64_t first, uint64_t last) const {
+  uint64_t slots = phase8_count(first, last);
+  uint64_t surely = 0, maybe = 0;
+  for (const Disturbance& disturbance : disturbances_) {
+    if (disturbance.table != table || disturbance.position != position) continue;
+    if (disturbance.late < first || disturbance.early > last) continue;
+    ++maybe;
+    if (disturbance.early >= first && disturbance.late <= last) ++surely;
+  }
+  MonRange reads;
+  reads.low = slots > maybe ? slots - maybe : 0;
+  reads.high = slots > surely ? slots - surely : 0;
+  return reads;
+}
+
+// Scrub reads of the exposed row with E = X + 6 in [cut, v - 3]
+MonRange MonModel::exposure_visits(const MonExposure& exposure, uint64_t cut, uint64_t v) const {
+  MonRange visits;
+  if (v < kVisible + kMemDecode) return visits;
+  uint64_t first = std::max(exposure.start, before(cut, kMemDecode));
+  uint64_t last = v - kVisible - kMemDecode;
+  if (exposure.end != UINT64_MAX && exposure.end > 0) last = std::min(last, exposure.end - 1);
+  if (exposure.end == 0 || last < first) return visits;
+  MonRange reads = scrub_reads(exposure.table, exposure.position, first, last);
+  uint64_t cycle = 2 * static_cast<uint64_t>(exposure.rows);
+  visits.low = reads.low / cycle;
+  visits.high = (reads.high + cycle - 1) / cycle;
+  bool whole = first <= exposure.start && exposure.end != UINT64_MAX && last + 1 >= exposure.end;
+  if (exposure.scrub_found && whole) visits.low = std::max<uint64_t>(visits.low, 1);
+  if (!exposure.uncorrectable && exposure.end != UINT64_MAX) visits.high = std::min<uint64_t>(visits.high, 1);
+  visits.high = std::max(visits.high, visits.low);
+  return visits;
+}
+
+// Passes end when the JET positions, the slowest, scrub their last row. The
+// phase counter before the first lock is known only to a cycle or two, so the
+// count of scrub reads is open by one.
+MonRange MonModel::scrub_passes(int bank, uint64_t cut, uint64_t v) const {
+  uint64_t rows = static_cast<uint64_t>(jet_rows_);
+  auto passes = [&](uint64_t reads) -> uint64_t {
+    if (bank == 0) return reads >= 2 * rows - 1 ? (reads - (2 * rows - 1)) / (2 * rows) + 1 : 0;
+    return reads / (2 * rows);
+  };
+  auto reads_until = [&](uint64_t last) {
+    MonRange total{UINT64_MAX, UINT64_MAX};
+    for (int position = 0; position < 2; ++position) {
+      MonRange reads = scrub_reads(1, position, 0, last);
+      total.low = std::min(total.low, reads.low);
+      total.high = std::min(total.high, reads.high);
+    }
+    total.low = total.low > 0 ? total.low - 1 : 0;
+    total.high += 1;
+    return total;
+  };
+  MonRange count;
+  if (v < kVisible + kMemDecode) return count;
+  MonRange upto = reads_until(v - kVisible - kMemDecode);
+  count.low = passes(upto.low);
+  count.high = passes(upto.high);
+  if (cut > 0) {
+    MonRange earlier = cut > kMemDecode ? reads_until(cut - kMemDecode - 1) : MonRange{};
+    uint64_t gone_low = passes(earlier.low), gone_high = passes(earlier.high);
+    count.low = count.low > gone_high ? count.low - gone_high : 0;
+    count.high = count.high > gone_low ? count.high - gone_low : 0;
+  }
+  return count;
+}
+
+// Values
+
+MonRange MonModel::counter(int id, uint64_t v) const {
+  MonRange value = folded_[id];
+  uint64_t cut = counter_cut(v);
+  uint64_t seen = before(v, kVisible);
+  bool visible = v >= kVisible;
+  for (const MonEvent& event : live_) {
+    if (event.counter != id || !visible) continue;
+    if (!event.optional && event.late <= seen && event.early >= cut) value.low += event.amount;
+    if (event.early <= seen && event.late >= cut) value.high += event.amount;
+  }
+
+  // scrub finds of upset rows
+  for (const MonExposure& exposure : exposures_) {
+    int index = mon_mem_index(exposure.table, exposure.bank, kMonKindScrub);
+    int target = (exposure.uncorrectable ? kMonMemUe : kMonMemCorr) + index;
+    if (id == target) {
+      MonRange visits = exposure_visits(exposure, cut, v);
+      value.low += visits.low;
+      value.high += visits.high;
+    } else if (id == kMonWbDropped && !exposure.uncorrectable) {
+      value.high += exposure_visits(exposure, cut, v).high;
+    }
+  }
+  if (id == kMonScrubPassA || id == kMonScrubPassB) {
+    MonRange passes = scrub_passes(id == kMonScrubPassA ? 0 : 1, cut, v);
+    value.low += passes.low;
+    value.high += passes.high;
+  }
+
+  uint64_t top = counter_max(id);
+  value.low = std::min(value.low, top);
+  value.high = std::min(value.high, top);
+  return value;
+}
+
+int MonModel::status_bit(int bit, uint64_t v) const {
+  uint64_t cut = bit_cut(bit, v);
+  int folded = folded_bits_[bit];
+  bool surely = folded == 1, maybe = folded != 0;
+
+  if (bit == kMonSaturatedBit) {
+    // only the unit testbench reaches saturation, so the bit is left open once any counter could be full
+    for (int id = 0; id < kMonCounters && !maybe; ++id) {
+      if (id >= kMonLaneFieldBad + lanes_ && id < kMonLaneFieldLost) continue;
+      if (id >= kMonLaneFieldLost + lanes_) continue;
+      maybe |= counter(id, v).high >= counter_max(id);
+    }
+    return maybe ? -1 : 0;
+  }
+
+  uint64_t seen = before(v, kVisible);
+  for (const MonEvent& event : live_) {
+    if (event.bit != bit || v < kVisible) continue;
+    if (!event.optional && event.late <= seen && event.early >= cut) surely = true;
+    if (event.early <= seen && event.late >= cut) maybe = true;
+  }
+  for (const MonExposure& exposure : exposures_) {
+    int index = mon_mem_index(exposure.table, exposure.bank, kMonKindScrub);
+    int counter = (exposure.uncorrectable ? kMonMemUe : kMonMemCorr) + index;
+    int owner = status_of(counter);
+    bool dropped = bit == 7 && !exposure.uncorrectable;
+    if (owner != bit && !dropped) continue;
+    MonRange visits = exposure_visits(exposure, cut, v);
+    if (visits.high > 0) maybe = true;
+    if (visits.low > 0 && !dropped) surely = true;
+  }
+  if (surely) return 1;
+  return maybe ? -1 : 0;
+}
+
+int MonModel::irq(uint64_t c) const {
+  if (c == 0) return 0;
+  uint64_t v = c - 1;
+  uint32_t enabled = enable(v);
+  bool open = false;
+  for (int bit = 0; bit < kMonStatusBits; ++bit) {
+    if (!((enabled >> bit) & 1u)) continue;
+    int state = status_bit(bit, v);
+    if (state == 1) return 1;
+    if (state < 0) open = true;
+  }
+  return open ? -1 : 0;
+}
+
+// Registers
+
+bool MonModel::mapped(uint16_t offset) const {
+  if (offset <= DCT_REG_MON_INFO) return true;
+  if (offset >= DCT_REG_MON_LANE_CRC && offset <= DCT_REG_MON_OUT_LANE_BAD) return true;
+  return offset >= DCT_REG_MON_LANE_0 && offset < DCT_REG_MON_LANE_0 + 4 * lanes_;
+}
+
+bool MonModel::writable(uint16_t offset) const {
+  return offset == DCT_REG_MON_STATUS || offset == DCT_REG_MON_ENABLE || offset == DCT_REG_MON_CLEAR;
+}
+
+ApbResult MonModel::read(uint16_t offset, uint64_t access) const {
+  ApbResult result;
+  if (!mapped(offset)) {
+    result.slverr = true;
+    result.rdata_mask = 0;
+    return result;
+  }
+  uint64_t v = access + 1;
+  auto status = [&](uint32_t& mask) {
+    uint32_t value = 0;
+    mask = ~DCT_MON_STATUS_MASK;
+    for (int bit = 0; bit < kMonStatusBits; ++bit) {
+      int state = status_bit(bit, v);
+      if (state == 1) value |= 1u << bit;
+      if (state >= 0) mask |= 1u << bit;
+    }
+    return value;
+  };
+
+  switch (offset) {
+    case DCT_REG_MON_STATUS:
+      result.rdata = status(result.rdata_mask);
+      return result;
+    case DCT_REG_MON_ENABLE:
+      result.rdata = enable(v);
+      return result;
+    case DCT_REG_MON_PENDING: {
+      uint32_t enabled = enable(v);
+      result.rdata = status(result.rdata_mask) & enabled;
+      result.rdata_mask |= ~enabled;
+      return result;
+    }
+    case DCT_REG_MON_CLEAR:
+      result.rdata = 0;
+      return result;
+    case DCT_REG_MON_INFO:
+      result.rdata = 32u | (16u << 8) | (static_cast<uint32_t>(lanes_) << 16);
+      return result;
+    default:
+      break;
+  }
+
+  if (offset >= DCT_REG_MON_LANE_0) {
+    int lane = (offset - DCT_REG_MON_LANE_0) / 4;
+    MonRange bad = counter(kMonLaneFieldBad + lane, v);
+    MonRange lost = counter(kMonLaneFieldLost + lane, v);
+    // two fields in one word: compare them separately through the mask when both are open
+    if (bad.exact() && lost.exact()) {
+      result.rdata = static_cast<uint32_t>(bad.low | (lost.low << 16));
+    } else if (lost.exact()) {
+      result.ranged = true;
+      result.rdata = static_cast<uint32_t>(bad.low | (lost.low << 16));
+      result.rdata_high = static_cast<uint32_t>(bad.high | (lost.low << 16));
+    } else {
+      result.rdata = static_cast<uint32_t>(bad.low | (lost.low << 16));
+      result.rdata_mask = bad.exact() ? 0x0000FFFFu : 0;
+    }
+    return result;
+  }
+
+  MonRange value = counter((offset - DCT_REG_MON_LANE_CRC) / 4, v);
+  result.rdata = static_cast<uint32_t>(value.low);
+  if (!value.exact()) {
+    result.ranged = true;
+    result.rdata_high = static_cast<uint32_t>(value.high);
+  }
+  return result;
+}
+
+ApbResult MonModel::write(uint16_t offset, uint32_t data, uint8_t strb, uint64_t access) {
+  ApbResult result;
+  result.rdata_mask = 0;
+  if (!mapped(offset) || !writable(offset)) {
+    result.slverr = true;
+    return result;
+  }
+  uint32_t bits = data & strobe_bits(strb);
+  if (offset == DCT_REG_MON_STATUS) {
+    bits &= DCT_MON_STATUS_MASK;
+    if (bits) {
+      w1c_.push_back({access, bits});
+      for (int bit = 0; bit < kMonStatusBits; ++bit) {
+        if ((bits >> bit) & 1u) folded_bits_[bit] = 0;
+      }
+    }
+  } else if (offset == DCT_REG_MON_ENABLE) {
+    uint32_t old = enable(access + 2);
+    if (!enables_.empty()) old = enables_.back().second;
+    uint32_t mask = strobe_bits(strb);
+    enables_.push_back({access, ((old & ~mask) | (data & mask)) & DCT_MON_STATUS_MASK});
+    while (enables_.size() > 4) enables_.pop_front();
+  } else if ((strb & 1u) && (data & DCT_MON_CLEAR_COUNTERS)) {
+    clears_.push_back({access, 0});
+    folded_.assign(kMonCounters, MonRange{});
+  }
+  return result;
+}
+
+// Hooks of the reference model
+
+void DctModel::mon_reset() {
+  mon_.reset(lanes_count_, jet_rows_per_position_);
+  apb_access_ = 0;
+  apb_access_known_ = false;
+  pending_losses_.clear();
+  cal_sweeps_.clear();
+  jet_reads_.clear();
+  episodes_.clear();
+  pending_since_ = 0;
+}
+
+uint64_t DctModel::access_cycle(uint64_t completion) const {
+  return apb_access_known_ ? apb_access_ : before(completion, 1);
+}
+
+int DctModel::irq_expected() const { return mon_.irq(now_ ? now_ - 1 : 0); }
+
+MonRange DctModel::mon_counter(int id) const { return mon_.counter(id, now_); }
+
+void DctModel::mon_status_event(int bit, uint64_t early, uint64_t late, bool optional) {
+  MonEvent event;
+  event.bit = bit;
+  event.early = early;
+  event.late = late;
+  event.optional = optional;
+  mon_.add(event);
+}
+
+// One lane's checks in one processed crossing, E = its phase 0
+void DctModel::mon_lane_checks(int lane, uint64_t phase0, unsigned failed, bool lost) {
+  auto count = [&](int counter) {
+    MonEvent event;
+    event.counter = counter;
+    event.early = event.late = phase0;
+    mon_.add(event);
+  };
+  for (int kind = 0; kind < 6; ++kind) {
+    if ((failed >> kind) & 1u) count(kind);
+  }
+  if (failed) {
+    count(kMonLaneBad);
+    count(kMonLaneFieldBad + lane);
+  }
+  if (lost) {
+    count(kMonLaneLost);
+    count(kMonLaneFieldLost + lane);
+  }
+}
+
+void DctModel::mon_memory_read(int table, int bank, int kind, bool uncorrectable, uint64_t early, uint64_t late,
+                               bool optional) {
+  MonEvent event;
+  event.counter = (uncorrectable ? kMonMemUe : kMonMemCorr) + mon_mem_index(table, bank, kind);
+  event.early = early;
+  event.late = late;
+  event.optional = optional;
+  mon_.add(event);
+}
+
+// A datapath read of an upset row: counted, and offered for write-back. Only
+// the first offer of an episode can be taken, later ones are dropped.
+void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_t early, uint64_t late, bool optional) {
+  Row data, fixed;
+  codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
+  if (status == codec::Status::kClean) return;
+  bool uncorrectable = status == codec::Status::kUncorrectable;
+  mon_memory_read(table, bank, kMonKindDatapath, uncorrectable, early, late, optional);
+  if (uncorrectable) return;
+  int& finds = episodes_[{sram, row}];
+  MonEvent dropped;
+  dropped.counter = kMonWbDropped;
+  dropped.early = early;
+  dropped.late = late;
+  dropped.optional = optional || finds == 0;
+  mon_.add(dropped);
+  ++finds;
+}
+
+void DctModel::mon_flip(int sram, int row) {
+  Row data, fixed;
+  codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
+  int table = sram < kSramJetA ? 0 : 1;
+  int bank = (sram % 64) >= 32 ? 1 : 0;
+  int position = sram % 32;
+  uint64_t edge = now_;
+  mon_.end_exposure(sram, row, edge, false);
+  if (status == codec::Status::kClean) {
+    awaiting_.erase({sram, row});
+    return;
+  }
+  MonExposure exposure;
+  exposure.table = table;
+  exposure.bank = bank;
+  exposure.sram = sram;
+  exposure.position = position;
+  exposure.row = row;
+  exposure.uncorrectable = status == codec::Status::kUncorrectable;
+  exposure.start = edge;
+  exposure.rows = table == 0 ? 8 : jet_rows_per_position_;
+  mon_.add_exposure(exposure);
+  if (exposure.uncorrectable) {
+    awaiting_.erase({sram, row});
+  } else {
+    awaiting_.insert({sram, row});
+    episodes_.erase({sram, row});
+  }
+
+  // crossings in flight may or may not flag the upset in their header
+  if (exposure.uncorrectable) {
+    for (const Pending& pending : in_flight_) {
+      if (!pending.tagged || pending.crossing.a_cycle + 72 < edge) continue;
+      MonEvent event;
+      event.counter = kMonOutMemUe;
+      event.early = event.late = pending.crossing.a_cycle + 72;
+      event.optional = true;
+      mon_.add(event);
+    }
+  }
+
+  // crossings in flight whose JET reads may or may not see the upset
+  if (table == 1) {
+    int table_row = position * jet_rows_per_position_ + row;
+    for (const JetReads& reads : jet_reads_) {
+      if (reads.bank != bank || reads.late < edge) continue;
+      for (int read : reads.rows) {
+        if (read == table_row) mon_memory_read(1, bank, kMonKindDatapath, exposure.uncorrectable, edge, reads.late, true);
+      }
+    }
+  }
+}
+
+// First cycle of the latest phase 8 at or before a cycle, on the specification's phase
+uint64_t DctModel::mon_phase8_start(uint64_t cycle) const {
+  uint64_t shift = static_cast<uint64_t>(std::max(0, phase0_offset_ - static_cast<int>(kMonPhase0)));
+  uint64_t next = last_phase8_ + 9;
+  if (last_phase8_ && next <= cycle && phase_ + shift >= 8) return next;
+  return last_phase8_ ? last_phase8_ : cycle;
+}
+
+std::vector<std::pair<int, int>> DctModel::rows_awaiting_repair() const {
+  return std::vector<std::pair<int, int>>(awaiting_.begin(), awaiting_.end());
+}
+
+// The harness saw a correctable row rewritten clean in the SRAM, by a write-back of a phase 8
+void DctModel::repair_seen(int sram, int row) {
+  if (!awaiting_.count({sram, row})) return;
+  awaiting_.erase({sram, row});
+  repair(sram, row);
+  uint64_t phase8 = mon_phase8_start(before(now_, 1));
+  int bank = (sram % 64) >= 32 ? 1 : 0;
+  bool only_scrub = episodes_[{sram, row}] == 0 && !bank_in_use(bank);
+  mon_.end_exposure(sram, row, phase8, only_scrub);
+  episodes_.erase({sram, row});
+  MonEvent done;
+  done.counter = kMonWbDone;
+  done.early = done.late = phase8 + kWriteBack;
+  mon_.add(done);
+  mon_.disturb(sram < kSramJetA ? 0 : 1, sram % 32, phase8, phase8);
+}
+
+// A row was rewritten by APB or a clear, so its upset is gone and any pending
+// write-back of the SRAM may be discarded
+void DctModel::mon_row_written(int sram, int row, uint64_t cycle) {
+  bool pending = false;
+  for (const auto& [key, finds] : episodes_) pending |= key.first == sram && finds > 0;
+  for (const auto& key : awaiting_) pending |= key.first == sram;
+  if (pending) {
+    MonEvent dropped;
+    dropped.counter = kMonWbDropped;
+    dropped.early = cycle;
+    dropped.late = cycle + kWriteBack + 9;
+    dropped.optional = true;
+    mon_.add(dropped);
+  }
+  if (row >= 0) {
+    mon_.end_exposure(sram, row, cycle, false);
+    awaiting_.erase({sram, row});
+    episodes_.erase({sram, row});
+  }
+}
+
+// CAL reads of a tagged crossing in P0 + k, JET reads somewhere before its output
+void DctModel::mon_tagged(const Pending& pending) {
+  uint64_t phase0 = pending.crossing.a_cycle + kMonPhase0;
+  int bank = pending.banks.front();
+  bool open = pending.banks.size() > 1;
+  for (int option : pending.banks) cal_sweeps_.push_back({phase0, option, open, 0});
+
+  // JET rows read by the seeds of this crossing
+  bool any = false;
+  for (int position = 0; position < 2; ++position) {
+    for (int row = 0; row < jet_rows_per_position_; ++row) any |= upset_[(bank ? kSramJetB : kSramJetA) + position][row];
+  }
+  JetReads reads;
+  reads.bank = bank;
+  reads.late = phase0 + kJetReadLate;
+  if (any && !open) {
+    bool mem_ue = false;
+    std::vector<Tower> towers = calibrate(pending.crossing, bank, mem_ue);
+    std::vector<int> log;
+    jet_read_log_ = &log;
+    find_jets(towers, params_[bank], bank, mem_ue);
+    jet_read_log_ = nullptr;
+    for (int table_row : log) {
+      int sram, index;
+      table_location(1, bank, table_row, sram, index);
+      if (upset_[sram][index]) mon_datapath_read(1, bank, sram, index, phase0 + kMemDecode, reads.late, false);
+      reads.rows.push_back(table_row);
+    }
+  } else if (any) {
+    for (int position = 0; position < 2; ++position) {
+      for (int row = 0; row < jet_rows_per_position_; ++row) {
+        for (int option : pending.banks) {
+          int sram = (option ? kSramJetB : kSramJetA) + position;
+          Row data, fixed;
+          codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
+          if (status != codec::Status::kClean)
+            mon_memory_read(1, option, kMonKindDatapath, status == codec::Status::kUncorrectable,
+                            phase0 + kMemDecode, reads.late, true);
+        }
+      }
+    }
+  }
+  jet_reads_.push_back(reads);
+  while (!jet_reads_.empty() && jet_reads_.front().late + 9 < now_) jet_reads_.pop_front();
+
+  // output header bits of the crossing, E = the header cycle
+  for (const ExpectedFrame& frame : frames_) {
+    if (frame.cycle != pending.crossing.a_cycle + 72) continue;
+    for (int bit = 1; bit <= 3; bit += 2) {
+      bool all = true, some = false;
+      for (const FrameWords& option : frame.options) {
+        bool set = (option.lane0[0] >> bit) & 1u;
+        all &= set;
+        some |= set;
+      }
+      if (!some) continue;
+      MonEvent event;
+      event.counter = bit == 1 ? kMonOutMemUe : kMonOutLaneBad;
+      event.early = event.late = frame.cycle;
+      event.optional = !all;
+      mon_.add(event);
+    }
+  }
+}
+
+// Per cycle: CAL reads issued now, phase 8 starts, folding
+void DctModel::mon_cycle() {
+  // the model's phase counter runs phase0_offset - 2 cycles behind the specification's
+  if (phase_ == 8 && previous_phase_ != 8 && clear_done_) {
+    uint64_t shift = static_cast<uint64_t>(std::max(0, phase0_offset_ - static_cast<int>(kMonPhase0)));
+    last_phase8_ = before(now_, shift);
+    mon_.phase8(last_phase8_);
+  }
+  previous_phase_ = phase_;
+
+  // a tagged crossing reads CAL row p of every position in P0 + p
+  for (CalSweep& sweep : cal_sweeps_) {
+    int base = sweep.bank ? kSramCalB : kSramCalA;
+    for (; sweep.next < 8 && sweep.phase0 + sweep.next <= now_; ++sweep.next) {
+      uint64_t issue = sweep.phase0 + sweep.next;
+      for (int position = 0; position < positions_; ++position) {
+        if (!upset_[base + position][sweep.next]) continue;
+        mon_datapath_read(0, sweep.bank, base + position, sweep.next, issue + kMemDecode, issue + kMemDecode,
+                          sweep.open);
+      }
+    }
+  }
+  while (!cal_sweeps_.empty() && cal_sweeps_.front().next >= 8) cal_sweeps_.pop_front();
+
+  // a lane unaligned by the last crossing of the orbit counts its loss unless it relocked
+  while (!pending_losses_.empty() && pending_losses_.front().decide <= now_) {
+    const PendingLoss& loss = pending_losses_.front();
+    if (!lanes_[loss.lane].aligned) mon_lane_checks(loss.lane, loss.phase0, 0, true);
+    pending_losses_.pop_front();
+  }
+
+  if (now_ % 64 == 0) mon_.fold(now_);
+}
+
+// The checksum walk reads every shadow row once. Rows after the first
+// uncorrectable one are left open, since the walk may stop there.
+void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
+  bool stopped = false;
+  for (int table = 0; table < 2; ++table) {
+    for (int table_row = 0; table_row < table_rows(table); ++table_row) {
+      int sram, index;
+      table_location(table, bank, table_row, sram, index);
+      if (!upset_[sram][index]) continue;
+      Row data, fixed;
+      codec::Status status = codec::decode(sram_row(sram, index), data, fixed);
+      if (status == codec::Status::kClean) continue;
+      bool uncorrectable = status == codec::Status::kUncorrectable;
+      mon_memory_read(table, bank, kMonKindApb, uncorrectable, early, late, partial || stopped);
+      if (uncorrectable) stopped = true;
+    }
+  }
+}
+
+void DctModel::mon_result(uint32_t code, uint64_t early, uint64_t late) {
+  MonEvent event;
+  event.counter = kMonResult + static_cast<int>(code);
+  event.early = early;
+  event.late = std::max(early, late);
+  mon_.add(event);
+}
+
+// APB: the monitor window, SLVERR counts and the table rows read by a transfer
+
+ApbResult DctModel::apb_read(uint16_t addr) {
+  uint64_t edge = before(now_, 1);
+  uint64_t access = access_cycle(edge);
+  apb_access_known_ = false;
+  ApbResult result;
+  if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) {
+    clear_done();
+    result = mon_.read(addr, access);
+  } else {
+    if (!(addr & 3u)) mon_table_transfer(addr, false, 0, access, edge);
+    result = apb_read_registers(addr);
+  }
+  mon_slverr(result, -1, edge);
+  return result;
+}
+
+ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr) {
+  uint64_t edge = before(now_, 1);
+  uint64_t access = access_cycle(edge);
+  apb_access_known_ = false;
+  ApbResult result;
+  if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) {
+    clear_done();
+    result = mon_.write(addr, data, strb, access);
+  } else {
+    bool table = !(addr & 3u) && addr >= DCT_WIN_CAL_A && addr < 0xC000u;
+    // the row as the read-modify-write finds it, before the write changes it
+    int sram = -1, index = -1;
+    codec::Status status = codec::Status::kClean;
+    if (table) status = static_cast<codec::Status>(mon_table_row(addr, sram, index));
+    uint64_t changed = config_changed_;
+    bool clear_row = false;
+    int clear_sram = -1, clear_index = -1;
+    if (addr == DCT_REG_TABLE_CLEAR) clear_row = mon_clear_target(data & strobe_bits(strb), clear_sram, clear_index);
+    result = apb_write_registers(addr, data, strb, seen_slverr);
+    bool refused = result.slverr_known ? result.slverr : seen_slverr > 0;
+
+    if (table && sram >= 0) {
+      bool read = !refused || status == codec::Status::kUncorrectable;
+      if (read && status != codec::Status::kClean)
+        mon_memory_read(addr_table(addr), addr_bank(addr), kMonKindApb, status == codec::Status::kUncorrectable, access,
+                        edge, refused && !result.slverr_known);
+      if (!refused) mon_row_written(sram, index, edge);
+    }
+    if (addr == DCT_REG_TABLE_CLEAR && !refused) {
+      if (clear_row) {
+        mon_row_written(clear_sram, clear_index, edge);
+      } else {
+        int bank = (data & DCT_TABLE_CLEAR_BANK_B) ? 1 : 0;
+        int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
+        for (int base : bases) {
+          for (int position = 0; position < 32; ++position) {
+            if (!sram_valid(base + position)) continue;
+            mon_row_written(base + position, -1, edge);
+            for (int row = 0; row < kSramDepth; ++row) mon_row_written(base + position, row, edge);
+          }
+        }
+      }
+    }
+    (void)changed;
+  }
+  mon_slverr(result, seen_slverr, edge);
+  return result;
+}
+
+void DctModel::mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge) {
+  bool slverr = result.slverr_known ? result.slverr : seen_slverr > 0;
+  if (!slverr) return;
+  MonEvent event;
+  event.counter = kMonSlverr;
+  event.early = event.late = edge;
+  mon_.add(event);
+}
+
+int DctModel::addr_table(uint16_t addr) { return ((addr - DCT_WIN_CAL_A) / 0x2000) & 1; }
+int DctModel::addr_bank(uint16_t addr) { return ((addr - DCT_WIN_CAL_A) / 0x2000) >> 1; }
+
+int DctModel::mon_table_row(uint16_t addr, int& sram, int& index) const {
+  sram = index = -1;
+  int table = addr_table(addr);
+  int offset = (addr - DCT_WIN_CAL_A) % 0x2000;
+  int row = offset / 32;
+  if ((offset % 32) / 4 == 7 || row >= table_rows(table)) return 0;
+  table_location(table, addr_bank(addr), row, sram, index);
+  Row data, fixed;
+  return static_cast<int>(codec::decode(sram_row(sram, index), data, fixed));
+}
+
+bool DctModel::mon_clear_target(uint32_t value, int& sram, int& index) const {
+  if (!(value & DCT_TABLE_CLEAR_ROW)) return false;
+  int table = (value & DCT_TABLE_CLEAR_JET) ? 1 : 0;
+  int bank = (value & DCT_TABLE_CLEAR_BANK_B) ? 1 : 0;
+  int row = static_cast<int>(value & DCT_TABLE_CLEAR_ROW_MASK);
+  if (row >= table_rows(table)) return false;
+  table_location(table, bank, row, sram, index);
+  return true;
+}
+
+// A table read counts its row, E by its pready. A read of a bank in use takes
+// a phase 8 of the position from the scrubber.
+void DctModel::mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge) {
+  (void)write;
+  (void)data;
+  if (addr < DCT_WIN_CAL_A || addr >= 0xC000u) return;
+  int sram, index;
+  codec::Status status = static_cast<codec::Status>(mon_table_row(addr, sram, index));
+  if (sram < 0) return;
+  int bank = addr_bank(addr);
+  if (status != codec::Status::kClean)
+    mon_memory_read(addr_table(addr), bank, kMonKindApb, status == codec::Status::kUncorrectable, access, edge, false);
+  if (bank_in_use(bank) || edge - access > 8) mon_.disturb(addr_table(addr), sram % 32, access, edge);
+}
+
+}  // namespace dct
