@@ -73,6 +73,36 @@ port, encoded by the model, to keep the runs short. Every test also writes a
 random subset of rows, and all parameters, over APB, so the read-modify-write
 path is exercised in each commit.
 
+Monitor counters and interrupt
+------------------------------
+
+The model keeps every monitor event with its event cycle from the interface
+specification (`Counters and interrupt`): lane checks at the crossing's phase
+0, CAL datapath reads at ``P0 + k + 6``, APB table reads by their ``pready``,
+write-backs at the start of their phase 8 plus 2, results, SLVERR responses
+and output headers. A monitor read is then predicted for the value of cycle
+``t + 1``, a MON_CLEAR or W1C cuts at ``t - 1``, and the testbench compares
+``irq`` with the model in every cycle.
+
+Three times are left open by the specification, and there the model gives
+a range instead of a value: which phase 8 the scrubber uses for a given row
+(it knows only that each row of a position is read once in ``2 * rows`` scrub
+reads, and the ``4 * 2 * rows`` bound), the cycle of a JET datapath read, and
+the cycle in which CFG_STATUS shows a result. A counter read is accepted
+inside the range, and a status bit or ``irq`` that may or may not be set is
+not compared in that cycle. The tests are built so that the counts they
+assert are fixed anyway. For example, a row read by the scrubber is read
+exactly once in any 16 consecutive crossings (CAL), so two reads of its
+counter placed exactly ``9 * 16 * m`` cycles apart differ by exactly m. The
+testbench watches every row with a correctable upset in the SRAM models and
+tells the model in the cycle its write-back lands, so that the datapath reads
+before it, WB_DONE and WB_DROPPED are known.
+
+Saturation and the clear that meets an increment of a saturated counter are
+not reached at the top level (a 16-bit lane field needs 65,535 bad frames of
+one lane), so the model leaves SATURATED open and the unit testbench of
+``dct_mon`` covers them.
+
 NumPy checks
 ------------
 
@@ -246,6 +276,57 @@ review column refers to the rows of the design review table.
        locked and after a commit, including SLVERR responses
      - none
      - full
+   * - ``mon_lanes``
+     - Each lane error kind (CRC, marker, lane ID, BCN, BC0 misplaced, valid
+       low) on several lanes of one crossing and once more alone, BC0 missing
+       on the BC0 crossing, every lane with a bad CRC in one crossing, loss of
+       alignment and the third bad frame at the orbit's end that relocks at
+       BC0 with no loss, a masked lane, LANE_BAD against the sum of the BAD
+       fields, resync, and a random mixture
+     - none
+     - full, lite, CORE 8
+   * - ``mon_irq``
+     - ``irq`` against the enable and W1C (with and without the byte strobe),
+       a W1C with access ``P0 + 1`` that meets its lane error and keeps the
+       bit and one at ``P0 + 2`` that clears it, MON_CLEAR against an
+       increment of many lanes in the same way, a counter read at ``P0 + 1``
+       and ``P0 + 2``, random status traffic
+     - none
+     - full, lite
+   * - ``mon_memory``
+     - Two rounds so that each bank is once active and once the shadow: a
+       correctable upset in every CAL position at once (datapath, WB_DONE),
+       an uncorrectable active CAL row (datapath and OUT_MEM_UE once per
+       crossing, scrub once per 16 crossings, APB read with SLVERR),
+       correctable shadow CAL rows found by the scrubber and by an APB read,
+       an uncorrectable shadow CAL row (scrub, APB read and write), JET rows
+       under a jet and in the shadow, and corrected datapath and scrub reads
+       against WB_DONE plus WB_DROPPED
+     - none
+     - full, lite, CORE 8
+   * - ``mon_commit``
+     - RESULT counters after OK, MISMATCH, PAST, CANCELLED, RESYNC, UE (an
+       uncorrectable row met by the walk, counted as an APB read), ROLLBACK
+       and a cancelled rollback, with COMMIT_FAILED, COMMIT_DONE and
+       ROLLBACK_DONE raising ``irq``
+     - none
+     - full, lite
+   * - ``mon_slverr``
+     - SLVERR counter and status over unmapped monitor offsets, writes to RO
+       monitor and other registers, misaligned monitor accesses and a write
+       to the active bank, MON_INFO, MON_CLEAR
+     - none
+     - full, lite
+   * - ``mon_reset``
+     - Reset under lane errors with ``irq`` high, a monitor read in the first
+       cycle after reset returns 0, ENABLE cleared, twice
+     - none
+     - full, lite
+   * - ``mon_scrub``
+     - SCRUB_PASS_A and SCRUB_PASS_B grow by one over every ``2 * CORE * 4``
+       crossings, and MON_CLEAR does not restart a pass
+     - none
+     - full, lite
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

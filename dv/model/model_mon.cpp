@@ -271,11 +271,20 @@ int MonModel::status_bit(int bit, uint64_t v) const {
   bool surely = folded == 1, maybe = folded != 0;
 
   if (bit == kMonSaturatedBit) {
-    // only the unit testbench reaches saturation, so the bit is left open once any counter could be full
+    // Only the unit testbench reaches saturation, so the bit is left open once
+    // any counter could be full. A cheap upper bound of every counter will do.
+    std::vector<uint64_t> bound(kMonCounters, 0);
+    for (int id = 0; id < kMonCounters; ++id) bound[id] = folded_[id].high;
+    for (const MonEvent& event : live_) {
+      if (event.counter >= 0) bound[event.counter] += event.amount;
+    }
+    uint64_t scrubs = phase8_.size();
     for (int id = 0; id < kMonCounters && !maybe; ++id) {
-      if (id >= kMonLaneFieldBad + lanes_ && id < kMonLaneFieldLost) continue;
-      if (id >= kMonLaneFieldLost + lanes_) continue;
-      maybe |= counter(id, v).high >= counter_max(id);
+      uint64_t high = bound[id];
+      if ((id >= kMonMemCorr && id < kMonMemUe + 12) || id == kMonWbDropped || id == kMonScrubPassA ||
+          id == kMonScrubPassB)
+        high += scrubs;
+      maybe |= high >= counter_max(id);
     }
     return maybe ? -1 : 0;
   }
