@@ -327,6 +327,14 @@ review column refers to the rows of the design review table.
        crossings, and MON_CLEAR does not restart a pass
      - none
      - full, lite
+   * - ``mon_random``
+     - Random lane errors on up to every lane, single and adjacent double
+       upsets in both tables and banks (one row per SRAM position at a
+       time), an uncorrectable shadow row set and cleared, SLVERR accesses,
+       W1C, enable and MON_CLEAR writes and shadow table reads, with random
+       monitor reads against the model (120 rounds, 300 at CORE 8)
+     - none
+     - full, lite, CORE 8
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

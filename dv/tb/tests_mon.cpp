@@ -723,6 +723,103 @@ void test_mon_scrub(Bench& bench) {
   bench.run_crossings(crossings(bench, 4));
 }
 
+// Random lane errors, upsets, SLVERR, W1C, enable and clear, every monitor register read against the model
+void test_mon_random(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  int lanes = bench.lanes().lanes();
+  int positions = bench.model().cal_positions();
+  int jet_rows = core * 4;
+  start(bench, [&rng, core](uint64_t) { return physics_grid(core, rng, 8, 4); });
+  LaneDriver& driver = bench.lanes();
+  wait_drain(bench);
+  bench.write(DCT_REG_MON_ENABLE, static_cast<uint32_t>(rng()) & kAllStatus);
+
+  // at most one upset row per SRAM position, so that no two corrections meet in a write-back register
+  auto position_busy = [&](int table, int position) {
+    for (const auto& [sram, row] : bench.model().rows_awaiting_repair()) {
+      if ((sram < dct::kSramJetA ? 0 : 1) == table && sram % 32 == position) return true;
+    }
+    return false;
+  };
+  int shadow_ue_sram = -1, shadow_ue_row = -1;
+  int rounds = crossings(bench, 120);
+  for (int i = 0; i < rounds; ++i) {
+    switch (rng() % 8) {
+      case 0:
+      case 1: {
+        static const LaneError kinds[] = {LaneError::kCrc,      LaneError::kMarker,  LaneError::kBcn,
+                                          LaneError::kLaneId,   LaneError::kValidDrop, LaneError::kBc0Wrong,
+                                          LaneError::kBc0Missing, LaneError::kGarbage};
+        int count = pick(rng, 1, lanes);
+        uint64_t k = bench.current_crossing() + 3 + pick(rng, 0, 6);
+        for (int n = 0; n < count; ++n) driver.inject(pick(rng, 0, lanes - 1), k, kinds[rng() % 8]);
+        break;
+      }
+      case 2: {
+        int table = rng() % 4 == 0 ? 1 : 0;
+        int bank = pick(rng, 0, 1);
+        int position = table ? pick(rng, 0, 1) : pick(rng, 0, positions - 1);
+        if (position_busy(table, position)) break;
+        int sram = (table ? (bank ? dct::kSramJetB : dct::kSramJetA) : (bank ? dct::kSramCalB : dct::kSramCalA)) + position;
+        int row = table ? pick(rng, 0, jet_rows - 1) : pick(rng, 0, 7);
+        if (sram == shadow_ue_sram && row == shadow_ue_row) break;
+        if (!bench.model().row_is_clean(sram, row)) break;
+        int bit = 9 * pick(rng, 0, 27) + pick(rng, 0, 8);
+        bench.flip(sram, row, bit);
+        if (rng() % 2 && bit % 9 != 8) bench.flip(sram, row, bit + 1);
+        break;
+      }
+      case 3: {
+        // an uncorrectable shadow row, cleared again later
+        int shadow = bench.shadow_bank();
+        if (shadow_ue_sram >= 0) {
+          int table_row = shadow_ue_row * positions + (shadow_ue_sram % 32);
+          bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_ROW | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0) | table_row);
+          shadow_ue_sram = -1;
+        } else {
+          int position = pick(rng, 0, positions - 1);
+          if (position_busy(0, position)) break;
+          shadow_ue_sram = (shadow ? dct::kSramCalB : dct::kSramCalA) + position;
+          shadow_ue_row = pick(rng, 0, 7);
+          make_uncorrectable(bench, shadow_ue_sram, shadow_ue_row);
+        }
+        break;
+      }
+      case 4: {
+        static const uint16_t refused[] = {DCT_REG_ID, 0x0214, 0x02F8, DCT_REG_MON_INFO, DCT_REG_MON_SLVERR, 0x0203};
+        bench.apb(refused[rng() % 6], rng() % 2 == 0, static_cast<uint32_t>(rng()));
+        break;
+      }
+      case 5:
+        bench.write(DCT_REG_MON_STATUS, static_cast<uint32_t>(rng()), static_cast<uint8_t>(pick(rng, 1, 15)));
+        bench.write(DCT_REG_MON_ENABLE, static_cast<uint32_t>(rng()), static_cast<uint8_t>(pick(rng, 1, 15)));
+        break;
+      case 6: {
+        // a shadow table read, corrected or not
+        int shadow = bench.shadow_bank();
+        int table = pick(rng, 0, 1);
+        int row = pick(rng, 0, bench.model().table_rows(table) - 1);
+        bench.apb(static_cast<uint16_t>((table ? DCT_WIN_JET(shadow) : DCT_WIN_CAL(shadow)) + 32 * row + 4 * pick(rng, 0, 6)),
+                  false);
+        break;
+      }
+      default:
+        if (rng() % 6 == 0) bench.write(DCT_REG_MON_CLEAR, DCT_MON_CLEAR_COUNTERS);
+        break;
+    }
+    bench.run(static_cast<uint64_t>(pick(rng, 0, 60)));
+    for (int n = 0; n < 3; ++n) {
+      int id = pick(rng, 0, dct::kMonWordCounters - 1);
+      bench.read(counter_address(id));
+    }
+    bench.read(static_cast<uint16_t>(DCT_REG_MON_LANE(pick(rng, 0, lanes - 1))));
+    if (rng() % 2) bench.read(rng() % 2 ? DCT_REG_MON_STATUS : DCT_REG_MON_PENDING);
+  }
+  bench.run_crossings(crossings(bench, 10) / 10 + 4);
+}
+
+TestRegistration random_test("mon_random", test_mon_random);
 TestRegistration lanes_test("mon_lanes", test_mon_lanes);
 TestRegistration irq_test("mon_irq", test_mon_irq);
 TestRegistration memory_test("mon_memory", test_mon_memory);
