@@ -407,7 +407,8 @@ void test_mon_memory(Bench& bench) {
     // shadow CAL: a correctable row found by the scrubber, another read over APB first
     int scrub_position = (ue_position + 1) % positions;
     int apb_position = (ue_position + 2) % positions;
-    uint32_t scrub_corr = read_exact(bench, DCT_REG_MON_MEM_CORR(0, shadow, 1), "MEM_CORR scrub");
+    // scrub counters may carry an open count from earlier rounds, so only their growth is fixed
+    uint32_t scrub_corr = bench.read(DCT_REG_MON_MEM_CORR(0, shadow, 1));
     uint32_t apb_corr = read_exact(bench, DCT_REG_MON_MEM_CORR(0, shadow, 2), "MEM_CORR APB");
     wb_before = counter(bench, dct::kMonWbDone, "WB_DONE");
     flip_at_phase(bench, cal_shadow + scrub_position, cal_row, 9 * pick(rng, 0, 27) + pick(rng, 0, 7));
@@ -419,8 +420,8 @@ void test_mon_memory(Bench& bench) {
                  read_exact(bench, DCT_REG_MON_MEM_CORR(0, shadow, 2), "MEM_CORR APB"), apb_corr + 1);
     wait_repairs(bench, 2 * 16 + 4);
     bench.run_crossings(2);
-    expect_equal(bench, "MEM_CORR scrub of the shadow bank" + bank_name,
-                 read_exact(bench, DCT_REG_MON_MEM_CORR(0, shadow, 1), "MEM_CORR scrub"), scrub_corr + 2);
+    expect_equal(bench, "MEM_CORR scrub of the shadow bank" + bank_name, bench.read(DCT_REG_MON_MEM_CORR(0, shadow, 1)),
+                 scrub_corr + 2);
     expect_equal(bench, "WB_DONE after two scrubbed shadow rows" + bank_name, counter(bench, dct::kMonWbDone, "WB_DONE"),
                  wb_before + 2);
 
@@ -466,12 +467,12 @@ void test_mon_memory(Bench& bench) {
 
     int jet_position = pick(rng, 0, 1);
     int jet_shadow_row = pick(rng, 0, jet_rows - 1);
-    uint32_t jet_shadow_scrub = read_exact(bench, DCT_REG_MON_MEM_CORR(1, shadow, 1), "JET MEM_CORR scrub");
+    uint32_t jet_shadow_scrub = bench.read(DCT_REG_MON_MEM_CORR(1, shadow, 1));
     flip_at_phase(bench, jet_shadow + jet_position, jet_shadow_row, 9 * pick(rng, 0, 27) + pick(rng, 0, 8));
     wait_repairs(bench, 2 * jet_rows + 4);
     bench.run_crossings(2);
-    expect_equal(bench, "scrub MEM_CORR of a shadow JET row" + bank_name,
-                 read_exact(bench, DCT_REG_MON_MEM_CORR(1, shadow, 1), "JET MEM_CORR scrub"), jet_shadow_scrub + 1);
+    expect_equal(bench, "scrub MEM_CORR of a shadow JET row" + bank_name, bench.read(DCT_REG_MON_MEM_CORR(1, shadow, 1)),
+                 jet_shadow_scrub + 1);
     uncorrectable_at_phase(bench, jet_shadow + 1 - jet_position, jet_shadow_row);
     bench.run_crossings(2);
     first = bench.cycle() + 2;
