@@ -469,6 +469,10 @@ void test_mon_memory(Bench& bench) {
     int jet_shadow_row = pick(rng, 0, jet_rows - 1);
     uint32_t jet_shadow_scrub = bench.read(DCT_REG_MON_MEM_CORR(1, shadow, 1));
     flip_at_phase(bench, jet_shadow + jet_position, jet_shadow_row, 9 * pick(rng, 0, 27) + pick(rng, 0, 8));
+    uint32_t jet_apb = read_exact(bench, DCT_REG_MON_MEM_CORR(1, shadow, 2), "JET MEM_CORR APB");
+    bench.read(static_cast<uint16_t>(DCT_WIN_JET(shadow) + 32 * (jet_position * jet_rows + jet_shadow_row)));
+    expect_equal(bench, "MEM_CORR APB after reading a corrected shadow JET row" + bank_name,
+                 read_exact(bench, DCT_REG_MON_MEM_CORR(1, shadow, 2), "JET MEM_CORR APB"), jet_apb + 1);
     wait_repairs(bench, 2 * jet_rows + 4);
     bench.run_crossings(2);
     expect_equal(bench, "scrub MEM_CORR of a shadow JET row" + bank_name, bench.read(DCT_REG_MON_MEM_CORR(1, shadow, 1)),
@@ -482,6 +486,11 @@ void test_mon_memory(Bench& bench) {
     expect_equal(bench, "scrub MEM_UE of a shadow JET row over one scrub cycle" + bank_name,
                  jet_shadow_ue2 - jet_shadow_ue, 1);
     int jet_shadow_table_row = (1 - jet_position) * jet_rows + jet_shadow_row;
+    uint32_t jet_apb_ue = read_exact(bench, DCT_REG_MON_MEM_UE(1, shadow, 2), "JET MEM_UE APB");
+    if (!bench.apb(static_cast<uint16_t>(DCT_WIN_JET(shadow) + 32 * jet_shadow_table_row + 4), false).slverr)
+      bench.error("read of an uncorrectable shadow JET row without SLVERR");
+    expect_equal(bench, "MEM_UE APB after reading an uncorrectable shadow JET row" + bank_name,
+                 read_exact(bench, DCT_REG_MON_MEM_UE(1, shadow, 2), "JET MEM_UE APB"), jet_apb_ue + 1);
     bench.expect_write(DCT_REG_TABLE_CLEAR,
                        DCT_TABLE_CLEAR_ROW | DCT_TABLE_CLEAR_JET | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0) | jet_shadow_table_row,
                        false, "ROW clear of the shadow JET row");
