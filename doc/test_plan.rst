@@ -78,17 +78,18 @@ Monitor counters and interrupt
 
 The model keeps every monitor event with its event cycle from the interface
 specification (`Counters and interrupt`): lane checks at the crossing's phase
-0, CAL datapath reads at ``P0 + k + 6``, APB table reads by their ``pready``,
+0, CAL and JET datapath reads six cycles after their issue cycle, APB table
+reads by their ``pready``,
 write-backs at the start of their phase 8 plus 2, results, SLVERR responses
 and output headers. A monitor read is then predicted for the value of cycle
 ``t + 1``, a MON_CLEAR or W1C cuts at ``t - 1``, and the testbench compares
 ``irq`` with the model in every cycle.
 
-Three times are left open by the specification, and there the model gives
-a range instead of a value: which phase 8 the scrubber uses for a given row
-(it knows only that each row of a position is read once in ``2 * rows`` scrub
-reads, and the ``4 * 2 * rows`` bound), the cycle of a JET datapath read, and
-the cycle in which CFG_STATUS shows a result. A counter read is accepted
+Two times are left open by the specification, and there the model gives a
+range instead of a value: which phase 8 the scrubber uses for a given row (it
+knows only that each row of a position is read once in ``2 * rows`` scrub
+reads, and the ``4 * 2 * rows`` bound), and the cycle in which CFG_STATUS
+shows a result. A counter read is accepted
 inside the range, and a status bit or ``irq`` that may or may not be set is
 not compared in that cycle. The tests are built so that the counts they
 assert are fixed anyway. For example, a row read by the scrubber is read

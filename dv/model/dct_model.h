@@ -245,10 +245,10 @@ class DctModel {
     int next = 0;  // next phase to read
   };
 
-  struct JetReads {
-    int bank = 0;
-    uint64_t late = 0;
-    std::vector<int> rows;
+  struct JetIssue {
+    int sram;
+    int row;
+    uint64_t issue;
   };
 
   // link
@@ -386,10 +386,10 @@ class DctModel {
   uint64_t pending_since_ = 0;  // acceptance of the pending commit or rollback
   std::deque<PendingLoss> pending_losses_;
   std::deque<CalSweep> cal_sweeps_;
-  std::deque<JetReads> jet_reads_;
+  std::vector<JetIssue> jet_issues_;
   std::set<std::pair<int, int>> awaiting_;
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
-  mutable std::vector<int>* jet_read_log_ = nullptr;
+  mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed
 };
 
 }  // namespace dct

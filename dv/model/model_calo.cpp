@@ -167,7 +167,7 @@ std::vector<Jet> DctModel::find_jets(const std::vector<Tower>& towers, const Par
       // JET table lookup
       int row = ceta * 8 + static_cast<int>(code / 8);
       int entry = static_cast<int>(code % 8);
-      if (jet_read_log_) jet_read_log_->push_back(row);
+      if (jet_read_log_) jet_read_log_->push_back({row, (cphi / 4) * quarter + ceta / 4});
       Row data;
       bool corrected = false;
       if (!table_row_data(1, bank, row, data, corrected)) {

@@ -289,7 +289,9 @@ void DctModel::commit_evaluate(uint64_t late) {
 }
 
 void DctModel::commit_finish(uint32_t result, uint64_t late) {
-  if (commit_ == CommitState::kWalking && !walk_reported_) mon_walk(1 - bank_.active, pending_since_, now_, true);
+  // a walk that has started runs to its end, one that still waits for the drain may never start
+  if (commit_ == CommitState::kWalking && !walk_reported_)
+    mon_walk(1 - bank_.active, pending_since_, now_ + 9 * 60, bank_in_use(1 - bank_.active));
   mon_result(result, pending_since_, late == UINT64_MAX ? now_ + 20 : late);
   commit_ = CommitState::kIdle;
   bank_.rollback_pending = false;

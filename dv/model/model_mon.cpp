@@ -17,9 +17,9 @@ constexpr uint64_t kVisible = 3;
 constexpr uint64_t kMemDecode = 6;
 constexpr uint64_t kWriteBack = 2;
 constexpr uint64_t kFoldMargin = 40;
-// JET datapath reads have no specified issue cycle, only that they come
-// after the crossing's phase 0 and before its output
-constexpr uint64_t kJetReadLate = 76;
+// JET datapath reads of the seeds in P0 + 27 + (CORE/8)*b + c % (CORE/8)
+constexpr uint64_t kJetReadFirst = 27;
+constexpr uint64_t kJetReadLast = 27 + 7;
 
 uint32_t strobe_bits(uint8_t strb) {
   uint32_t mask = 0;
@@ -441,7 +441,7 @@ void DctModel::mon_reset() {
   apb_access_known_ = false;
   pending_losses_.clear();
   cal_sweeps_.clear();
-  jet_reads_.clear();
+  jet_issues_.clear();
   episodes_.clear();
   pending_since_ = 0;
 }
@@ -554,16 +554,6 @@ void DctModel::mon_flip(int sram, int row) {
     }
   }
 
-  // crossings in flight whose JET reads may or may not see the upset
-  if (table == 1) {
-    int table_row = position * jet_rows_per_position_ + row;
-    for (const JetReads& reads : jet_reads_) {
-      if (reads.bank != bank || reads.late < edge) continue;
-      for (int read : reads.rows) {
-        if (read == table_row) mon_memory_read(1, bank, kMonKindDatapath, exposure.uncorrectable, edge, reads.late, true);
-      }
-    }
-  }
 }
 
 // First cycle of the latest phase 8 at or before a cycle, on the specification's phase
@@ -628,21 +618,23 @@ void DctModel::mon_tagged(const Pending& pending) {
   for (int position = 0; position < 2; ++position) {
     for (int row = 0; row < jet_rows_per_position_; ++row) any |= upset_[(bank ? kSramJetB : kSramJetA) + position][row];
   }
-  JetReads reads;
-  reads.bank = bank;
-  reads.late = phase0 + kJetReadLate;
-  if (any && !open) {
+  uint64_t jet_late = phase0 + kJetReadLast + kMemDecode;
+  if (!open) {
     bool mem_ue = false;
     std::vector<Tower> towers = calibrate(pending.crossing, bank, mem_ue);
-    std::vector<int> log;
+    std::vector<std::pair<int, int>> log;
     jet_read_log_ = &log;
     find_jets(towers, params_[bank], bank, mem_ue);
     jet_read_log_ = nullptr;
-    for (int table_row : log) {
+    int quarter = core_ / 4;
+    int columns = core_ / 8;
+    for (const auto& [table_row, slot] : log) {
+      int block_row = slot / quarter;
+      int block_column = slot % quarter;
+      uint64_t issue = phase0 + kJetReadFirst + static_cast<uint64_t>(columns * block_row + block_column % columns);
       int sram, index;
       table_location(1, bank, table_row, sram, index);
-      if (upset_[sram][index]) mon_datapath_read(1, bank, sram, index, phase0 + kMemDecode, reads.late, false);
-      reads.rows.push_back(table_row);
+      jet_issues_.push_back({sram, index, issue});
     }
   } else if (any) {
     for (int position = 0; position < 2; ++position) {
@@ -653,13 +645,11 @@ void DctModel::mon_tagged(const Pending& pending) {
           codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
           if (status != codec::Status::kClean)
             mon_memory_read(1, option, kMonKindDatapath, status == codec::Status::kUncorrectable,
-                            phase0 + kMemDecode, reads.late, true);
+                            phase0 + kJetReadFirst + kMemDecode, jet_late, true);
         }
       }
     }
   }
-  jet_reads_.push_back(reads);
-  while (!jet_reads_.empty() && jet_reads_.front().late + 9 < now_) jet_reads_.pop_front();
 
   // output header bits of the crossing, E = the header cycle
   for (const ExpectedFrame& frame : frames_) {
@@ -705,6 +695,19 @@ void DctModel::mon_cycle() {
   }
   while (!cal_sweeps_.empty() && cal_sweeps_.front().next >= 8) cal_sweeps_.pop_front();
 
+  // JET reads of the seeds, with the row as it is in the cycle of the read
+  for (auto read = jet_issues_.begin(); read != jet_issues_.end();) {
+    if (read->issue > now_) {
+      ++read;
+      continue;
+    }
+    if (upset_[read->sram][read->row]) {
+      int bank = (read->sram % 64) >= 32 ? 1 : 0;
+      mon_datapath_read(1, bank, read->sram, read->row, read->issue + kMemDecode, read->issue + kMemDecode, false);
+    }
+    read = jet_issues_.erase(read);
+  }
+
   // a lane unaligned by the last crossing of the orbit counts its loss unless it relocked
   while (!pending_losses_.empty() && pending_losses_.front().decide <= now_) {
     const PendingLoss& loss = pending_losses_.front();
@@ -715,10 +718,8 @@ void DctModel::mon_cycle() {
   if (now_ % 64 == 0) mon_.fold(now_);
 }
 
-// The checksum walk reads every shadow row once. Rows after the first
-// uncorrectable one are left open, since the walk may stop there.
+// The checksum walk reads every shadow row once, whatever it finds
 void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
-  bool stopped = false;
   for (int table = 0; table < 2; ++table) {
     for (int table_row = 0; table_row < table_rows(table); ++table_row) {
       int sram, index;
@@ -728,8 +729,7 @@ void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
       codec::Status status = codec::decode(sram_row(sram, index), data, fixed);
       if (status == codec::Status::kClean) continue;
       bool uncorrectable = status == codec::Status::kUncorrectable;
-      mon_memory_read(table, bank, kMonKindApb, uncorrectable, early, late, partial || stopped);
-      if (uncorrectable) stopped = true;
+      mon_memory_read(table, bank, kMonKindApb, uncorrectable, early, late, partial);
     }
   }
 }
