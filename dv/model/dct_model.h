@@ -154,6 +154,8 @@ class DctModel {
     apb_access_known_ = true;
   }
   int irq_expected() const;
+  // irq with a monitor write whose access cycle has passed but which has not completed yet
+  int irq_preview(uint16_t addr, uint32_t data, uint8_t strb, uint64_t access) const;
   MonRange mon_counter(int id) const;
   std::vector<std::pair<int, int>> rows_awaiting_repair() const;
   void repair_seen(int sram, int row);

@@ -452,6 +452,14 @@ uint64_t DctModel::access_cycle(uint64_t completion) const {
 
 int DctModel::irq_expected() const { return mon_.irq(now_ ? now_ - 1 : 0); }
 
+// A W1C or ENABLE write acts on irq from t + 3, a cycle before the harness
+// reports the write at its pready, so the pin is predicted with the write applied
+int DctModel::irq_preview(uint16_t addr, uint32_t data, uint8_t strb, uint64_t access) const {
+  MonModel copy = mon_;
+  copy.write(addr, data, strb, access);
+  return copy.irq(now_ ? now_ - 1 : 0);
+}
+
 MonRange DctModel::mon_counter(int id) const { return mon_.counter(id, now_); }
 
 void DctModel::mon_status_event(int bit, uint64_t early, uint64_t late, bool optional) {

@@ -132,6 +132,10 @@ void Bench::step() {
     dct::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_, apb_seen_.slverr)
                                          : model_.apb_read(apb_addr_);
     last_expected_ = expected;
+    if (options_.verbose && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u)
+      note(std::string("APB ") + (apb_write_ ? "write" : "read") + " 0x" + hex(apb_addr_).substr(12) + " data 0x" +
+           hex(apb_write_ ? apb_data_ : apb_seen_.rdata).substr(8) + " access " +
+           std::to_string(cycle_ - apb_seen_.cycles + 1) + (apb_seen_.slverr ? " SLVERR" : ""));
     if (compare_apb_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
       char text[200];
       std::snprintf(text, sizeof text,
@@ -325,8 +329,15 @@ void Bench::track_lock() {
 void Bench::check_irq() {
   if (cycle_ == 0) return;
   int expected = in_reset_ ? 0 : model_.irq_expected();
+  uint64_t access = apb_start_ + 1;
+  bool monitor = !(apb_addr_ & 3u) && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u;
+  if (!in_reset_ && apb_state_ == ApbState::kAccess && apb_write_ && monitor && cycle_ >= access + 3)
+    expected = model_.irq_preview(apb_addr_, apb_data_, apb_strb_, access - model_base_);
   bool seen = top_->irq;
+  if (options_.verbose && (seen != irq_seen_ || expected != irq_expected_last_))
+    note("irq " + std::to_string(seen) + ", model " + std::to_string(expected));
   irq_seen_ = seen;
+  irq_expected_last_ = expected;
   if (expected >= 0 && seen != (expected != 0))
     error(std::string("irq ") + (seen ? "high" : "low") + " where the model expects it " + (expected ? "high" : "low"));
 }

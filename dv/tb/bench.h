@@ -156,6 +156,7 @@ class Bench {
   ApbSeen apb_seen_{};
   dct::ApbResult last_expected_{};
   bool irq_seen_ = false;
+  int irq_expected_last_ = 0;
 
   // output monitor
   dct::FrameWords collecting_{};
