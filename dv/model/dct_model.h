@@ -162,6 +162,7 @@ class DctModel {
   void mon_status_event(int bit, uint64_t early, uint64_t late, bool optional = false);
   int phase() const { return phase_; }
   uint64_t last_phase8() const { return last_phase8_; }
+  const std::vector<uint64_t>& mon_phase8_starts() const { return mon_.phase8_starts(); }
 
   // Expected output
   std::deque<ExpectedFrame>& frames() { return frames_; }

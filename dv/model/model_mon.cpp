@@ -88,6 +88,18 @@ bool MonModel::exposed(int sram, int row) const {
   return false;
 }
 
+// The model holds its phase counter in phase 8 from the lock to the first
+// processed crossing, while the block holds it only the few cycles needed to
+// come into step. The phase 8s the block has in that time are filled in.
+void MonModel::phase8(uint64_t cycle) {
+  if (!phase8_.empty() && cycle > phase8_.back() + 17) {
+    std::vector<uint64_t> missing;
+    for (uint64_t start = cycle - 9; start > phase8_.back() + 8; start -= 9) missing.push_back(start);
+    phase8_.insert(phase8_.end(), missing.rbegin(), missing.rend());
+  }
+  phase8_.push_back(cycle);
+}
+
 void MonModel::disturb(int table, int position, uint64_t early, uint64_t late) {
   disturbances_.push_back({table, position, early, late});
 }

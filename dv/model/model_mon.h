@@ -89,7 +89,8 @@ class MonModel {
   void add_exposure(const MonExposure& exposure) { exposures_.push_back(exposure); }
   void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
   bool exposed(int sram, int row) const;
-  void phase8(uint64_t cycle) { phase8_.push_back(cycle); }
+  void phase8(uint64_t cycle);
+  const std::vector<uint64_t>& phase8_starts() const { return phase8_; }
   // A phase 8 of an SRAM position that went to a write-back or an APB read
   // instead of the scrubber, placed somewhere in [early, late]
   void disturb(int table, int position, uint64_t early, uint64_t late);

@@ -352,7 +352,10 @@ void Bench::watch_repairs() {
     dct::Row clean = model_.clean_codeword(sram, row);
     bool same = true;
     for (int w = 0; w < 8 && same; ++w) same = words[w] == static_cast<uint32_t>(clean[w / 2] >> (32 * (w % 2)));
-    if (same) model_.repair_seen(sram, row);
+    if (same) {
+      if (options_.verbose) note("write-back seen in SRAM " + std::to_string(sram) + " row " + std::to_string(row));
+      model_.repair_seen(sram, row);
+    }
   }
 }
 

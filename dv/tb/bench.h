@@ -53,6 +53,7 @@ class Bench {
   bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void run_crossings(uint64_t crossings) { run(9 * crossings); }
   uint64_t cycle() const { return cycle_; }
+  uint64_t model_base() const { return model_base_; }
   // irq as sampled in the last cycle
   bool irq() const { return irq_seen_; }
 

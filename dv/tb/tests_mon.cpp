@@ -380,7 +380,8 @@ void test_mon_memory(Bench& bench) {
     // an uncorrectable active CAL row: once per crossing from the datapath, once per 16 crossings from the scrubber
     int ue_position = pick(rng, 0, positions - 1);
     uncorrectable_at_phase(bench, cal_active + ue_position, cal_row);
-    bench.run_crossings(3);
+    // past the output latency, so that every crossing in the window has its frame out too
+    bench.run_crossings(12);
     uint64_t first = bench.cycle() + 2;
     uint32_t ue_datapath = bench.apb_at(first, static_cast<uint16_t>(DCT_REG_MON_MEM_UE(0, active, 0)), false).rdata;
     uint32_t ue_scrub = bench.apb_at(first + 8, static_cast<uint16_t>(DCT_REG_MON_MEM_UE(0, active, 1)), false).rdata;
@@ -724,6 +725,47 @@ void test_mon_scrub(Bench& bench) {
     expect_equal(bench, "SCRUB_PASS_B over one scrub cycle", b2 - b, 1);
     bench.run(static_cast<uint64_t>(pick(rng, 0, 200)));
   }
+  // Find the event cycle of a pass of bank A from back-to-back reads, then
+  // clear with access E + 1 (the pass is kept) and E + 2 (it is discarded) at
+  // the next passes, which come exactly 9 * cycle later.
+  uint32_t now_a = bench.read(DCT_REG_MON_SCRUB_PASS_A);
+  uint64_t previous = bench.cycle();
+  uint64_t found = 0;
+  for (uint64_t limit = bench.cycle() + 9 * (cycle + 4); bench.cycle() < limit && !found;) {
+    uint64_t access = bench.cycle() + 1;
+    uint32_t value = bench.read(DCT_REG_MON_SCRUB_PASS_A);
+    if (value != now_a) {
+      // E lies in [previous access - 1, access - 2] and E - 6 starts a phase 8
+      uint64_t phase8 = bench.model().last_phase8() + bench.model_base();
+      for (uint64_t e = previous - 1; e + 2 <= access && !found; ++e) {
+        if ((e - 6 + 9 * 1000 - phase8) % 9 == 0) found = e;
+      }
+    }
+    previous = access;
+  }
+  if (!found) {
+    bench.error("no scrub pass of bank A seen in one scrub cycle");
+  } else {
+    bench.note("scrub pass of bank A with E at cycle " + std::to_string(found));
+    if (bench.options().verbose) {
+      const auto& starts = bench.model().mon_phase8_starts();
+      uint64_t count = 0;
+      for (uint64_t start : starts) count += start + bench.model_base() <= found - 6;
+      std::string text = "model phase 8 starts up to E - 6: " + std::to_string(count) + ", first";
+      for (size_t i = 0; i < starts.size() && i < 40; ++i) text += " " + std::to_string(starts[i] + bench.model_base());
+      bench.note(text);
+    }
+    uint64_t next = found + 9 * cycle;
+    bench.apb_at(next + 1, DCT_REG_MON_CLEAR, true, DCT_MON_CLEAR_COUNTERS);
+    expect_equal(bench, "SCRUB_PASS_A after a clear that met the pass", bench.read(DCT_REG_MON_SCRUB_PASS_A), 1);
+    next += 9 * cycle;
+    bench.apb_at(next + 2, DCT_REG_MON_CLEAR, true, DCT_MON_CLEAR_COUNTERS);
+    expect_equal(bench, "SCRUB_PASS_A after a clear one cycle after the pass", bench.read(DCT_REG_MON_SCRUB_PASS_A), 0);
+    next += 9 * cycle;
+    bench.run_until([&] { return bench.cycle() > next + 4; }, 9 * (cycle + 4), "the next pass");
+    expect_equal(bench, "SCRUB_PASS_A one pass after the clear", bench.read(DCT_REG_MON_SCRUB_PASS_A), 1);
+  }
+
   // a clear does not restart a pass
   bench.write(DCT_REG_MON_CLEAR, DCT_MON_CLEAR_COUNTERS);
   bench.run_crossings(cycle + 2);
