@@ -325,7 +325,9 @@ review column refers to the rows of the design review table.
      - full, lite
    * - ``mon_scrub``
      - SCRUB_PASS_A and SCRUB_PASS_B grow by one over every ``2 * CORE * 4``
-       crossings, and MON_CLEAR does not restart a pass
+       crossings, the event cycle E of a pass found from back-to-back reads,
+       MON_CLEAR with access ``E + 1`` (the pass is kept) and ``E + 2`` (it is
+       discarded) at the next passes, and MON_CLEAR does not restart a pass
      - none
      - full, lite
    * - ``mon_random``
@@ -336,6 +338,14 @@ review column refers to the rows of the design review table.
        monitor reads against the model (120 rounds, 300 at CORE 8)
      - none
      - full, lite, CORE 8
+   * - ``mon_writeback``
+     - A correctable shadow row while APB keeps writing another row of the
+       same SRAM, so that its corrections are dropped, four times, each
+       followed by the check that corrected datapath and scrub reads equal
+       WB_DONE plus WB_DROPPED; then a commit whose walk meets a corrected
+       row and counts it once
+     - none
+     - full, lite
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

@@ -392,6 +392,7 @@ class DctModel {
   std::vector<JetIssue> jet_issues_;
   std::set<std::pair<int, int>> awaiting_;
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
+  std::map<std::pair<int, int>, uint64_t> flip_cycles_;
   mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed
 };
 

@@ -100,6 +100,12 @@ void MonModel::phase8(uint64_t cycle) {
   phase8_.push_back(cycle);
 }
 
+void MonModel::sram_written(int sram) {
+  for (MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.end == UINT64_MAX) exposure.written = true;
+  }
+}
+
 void MonModel::disturb(int table, int position, uint64_t early, uint64_t late) {
   disturbances_.push_back({table, position, early, late});
 }
@@ -201,7 +207,8 @@ MonRange MonModel::exposure_visits(const MonExposure& exposure, uint64_t cut, ui
   visits.high = (reads.high + cycle - 1) / cycle;
   bool whole = first <= exposure.start && exposure.end != UINT64_MAX && last + 1 >= exposure.end;
   if (exposure.scrub_found && whole) visits.low = std::max<uint64_t>(visits.low, 1);
-  if (!exposure.uncorrectable && exposure.end != UINT64_MAX) visits.high = std::min<uint64_t>(visits.high, 1);
+  if (!exposure.uncorrectable && !exposure.written && exposure.end != UINT64_MAX)
+    visits.high = std::min<uint64_t>(visits.high, 1);
   visits.high = std::max(visits.high, visits.low);
   return visits;
 }
@@ -454,6 +461,7 @@ void DctModel::mon_reset() {
   pending_losses_.clear();
   cal_sweeps_.clear();
   jet_issues_.clear();
+  flip_cycles_.clear();
   episodes_.clear();
   pending_since_ = 0;
 }
@@ -530,10 +538,11 @@ void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_
   dropped.late = late;
   dropped.optional = optional || finds == 0;
   mon_.add(dropped);
-  ++finds;
+  if (!optional) ++finds;
 }
 
 void DctModel::mon_flip(int sram, int row) {
+  flip_cycles_[{sram, row}] = now_;
   Row data, fixed;
   codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
   int table = sram < kSramJetA ? 0 : 1;
@@ -593,6 +602,7 @@ void DctModel::repair_seen(int sram, int row) {
   if (!awaiting_.count({sram, row})) return;
   awaiting_.erase({sram, row});
   repair(sram, row);
+
   uint64_t phase8 = mon_phase8_start(before(now_, 1));
   int bank = (sram % 64) >= 32 ? 1 : 0;
   bool only_scrub = episodes_[{sram, row}] == 0 && !bank_in_use(bank);
@@ -608,6 +618,7 @@ void DctModel::repair_seen(int sram, int row) {
 // A row was rewritten by APB or a clear, so its upset is gone and any pending
 // write-back of the SRAM may be discarded
 void DctModel::mon_row_written(int sram, int row, uint64_t cycle) {
+  mon_.sram_written(sram);
   bool pending = false;
   for (const auto& [key, finds] : episodes_) pending |= key.first == sram && finds > 0;
   for (const auto& key : awaiting_) pending |= key.first == sram;
@@ -708,8 +719,12 @@ void DctModel::mon_cycle() {
       uint64_t issue = sweep.phase0 + sweep.next;
       for (int position = 0; position < positions_; ++position) {
         if (!upset_[base + position][sweep.next]) continue;
+        // The first read of a crossing is looked at a cycle late, after the tag is
+        // known. A flip in between leaves it open.
+        auto flipped = flip_cycles_.find({base + position, sweep.next});
+        bool late_flip = flipped != flip_cycles_.end() && flipped->second > issue;
         mon_datapath_read(0, sweep.bank, base + position, sweep.next, issue + kMemDecode, issue + kMemDecode,
-                          sweep.open);
+                          sweep.open || late_flip);
       }
     }
   }
@@ -751,6 +766,13 @@ void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
       bool uncorrectable = status == codec::Status::kUncorrectable;
       mon_memory_read(table, bank, kMonKindApb, uncorrectable, early, late, partial);
     }
+  }
+
+  // rows repaired while the walk ran may have been read before the repair
+  for (const MonExposure& exposure : mon_.exposures()) {
+    if (exposure.bank != bank || exposure.end == UINT64_MAX || exposure.end < early || exposure.start > late) continue;
+    if (upset_[exposure.sram][exposure.row]) continue;
+    mon_memory_read(exposure.table, bank, kMonKindApb, exposure.uncorrectable, early, late, true);
   }
 }
 
@@ -874,7 +896,7 @@ void DctModel::mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint
   int bank = addr_bank(addr);
   if (status != codec::Status::kClean)
     mon_memory_read(addr_table(addr), bank, kMonKindApb, status == codec::Status::kUncorrectable, access, edge, false);
-  if (bank_in_use(bank) || edge - access > 8) mon_.disturb(addr_table(addr), sram % 32, access, edge);
+  if (bank_in_use(bank)) mon_.disturb(addr_table(addr), sram % 32, access, edge);
 }
 
 }  // namespace dct

@@ -79,6 +79,7 @@ struct MonExposure {
   uint64_t end = UINT64_MAX;
   int rows = 8;  // rows of the position, each scrubbed once in 2*rows scrub reads
   bool scrub_found = false;  // the repair can only have come from a scrub read
+  bool written = false;      // its SRAM was written meanwhile, so a correction may have been dropped
 };
 
 class MonModel {
@@ -89,6 +90,8 @@ class MonModel {
   void add_exposure(const MonExposure& exposure) { exposures_.push_back(exposure); }
   void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
   bool exposed(int sram, int row) const;
+  void sram_written(int sram);
+  const std::vector<MonExposure>& exposures() const { return exposures_; }
   void phase8(uint64_t cycle);
   const std::vector<uint64_t>& phase8_starts() const { return phase8_; }
   // A phase 8 of an SRAM position that went to a write-back or an APB read

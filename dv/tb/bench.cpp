@@ -353,7 +353,9 @@ void Bench::watch_repairs() {
     bool same = true;
     for (int w = 0; w < 8 && same; ++w) same = words[w] == static_cast<uint32_t>(clean[w / 2] >> (32 * (w % 2)));
     if (same) {
-      if (options_.verbose) note("write-back seen in SRAM " + std::to_string(sram) + " row " + std::to_string(row));
+      if (options_.verbose)
+        note("write-back seen in SRAM " + std::to_string(sram) + " row " + std::to_string(row) + ", last phase 8 at " +
+             std::to_string(model_.last_phase8() + model_base_));
       model_.repair_seen(sram, row);
     }
   }
@@ -615,6 +617,9 @@ uint32_t Bench::commit(int orbits_ahead, bool expect_ok) {
 // Upsets
 
 void Bench::flip(int sram, int row, int bit) {
+  if (options_.verbose)
+    note("flip SRAM " + std::to_string(sram) + " row " + std::to_string(row) + " bit " + std::to_string(bit) +
+         ", last phase 8 at " + std::to_string(model_.last_phase8() + model_base_));
   if (!dct_sram_flip_bit(sram, row, bit)) error("cannot flip SRAM " + std::to_string(sram));
   model_.flip(sram, row, bit);
 }

@@ -871,7 +871,71 @@ void test_mon_random(Bench& bench) {
   bench.run_crossings(crossings(bench, 10) / 10 + 4);
 }
 
+// Corrections dropped because their SRAM is written: a correctable shadow row
+// while APB keeps writing another row of the same SRAM, then a commit whose
+// walk meets a corrected row
+void test_mon_writeback(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  int positions = bench.model().cal_positions();
+  start(bench, [&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  wait_drain(bench);
+  int shadow = bench.shadow_bank();
+  int base = shadow ? dct::kSramCalB : dct::kSramCalA;
+
+  auto identity = [&](const std::string& what) {
+    uint64_t corrected = 0;
+    for (int table = 0; table < 2; ++table)
+      for (int bank = 0; bank < 2; ++bank)
+        for (int kind = 0; kind < 2; ++kind)
+          corrected += bench.read(static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(table, bank, kind)));
+    uint64_t done = bench.read(DCT_REG_MON_WB_DONE);
+    uint64_t dropped = bench.read(DCT_REG_MON_WB_DROPPED);
+    expect_equal(bench, "corrected datapath and scrub reads against WB_DONE + WB_DROPPED " + what, done + dropped, corrected);
+    return dropped;
+  };
+
+  uint64_t dropped_total = 0;
+  for (int round = 0; round < 4; ++round) {
+    int position = pick(rng, 0, positions - 1);
+    int row = pick(rng, 0, 7);
+    int other = (row + 1 + pick(rng, 0, 6)) % 8;
+    flip_at_phase(bench, base + position, row, 9 * pick(rng, 0, 27) + pick(rng, 0, 8));
+    uint16_t address = static_cast<uint16_t>(DCT_WIN_CAL(shadow) + 32 * (other * positions + position) + 4 * pick(rng, 0, 6));
+    uint64_t until = bench.cycle() + 9 * 40;
+    while (bench.cycle() < until) {
+      bench.write(address, static_cast<uint32_t>(rng()), static_cast<uint8_t>(pick(rng, 1, 15)));
+      bench.run(static_cast<uint64_t>(pick(rng, 0, 6)));
+    }
+    wait_repairs(bench, 2 * 16 + 4);
+    bench.run_crossings(2);
+    uint64_t dropped = identity("after writes to the SRAM of a pending correction, round " + std::to_string(round));
+    dropped_total = dropped;
+  }
+  bench.note("WB_DROPPED after the writes: " + std::to_string(dropped_total));
+  if (dropped_total == 0) bench.error("no correction was dropped while its SRAM was written");
+
+  // the walk of a commit meets a corrected shadow row and does not write it back
+  Config config = unity_config(core);
+  config.params.epoch = 0x44;
+  bench.load_shadow(config, 2);
+  int table = pick(rng, 0, 1);
+  int table_row = pick(rng, 0, bench.model().table_rows(table) - 1);
+  int sram, index;
+  bench.model().table_location(table, shadow, table_row, sram, index);
+  uint32_t walk_before = read_exact(bench, static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(table, shadow, 2)), "MEM_CORR APB");
+  bench.flip(sram, index, 9 * pick(rng, 0, 27) + pick(rng, 0, 8));
+  if (bench.commit() != DCT_RESULT_OK) bench.error("commit over a corrected shadow row");
+  uint32_t walk_after = bench.read(static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(table, shadow, 2)));
+  if (walk_after > walk_before + 1) bench.error("the walk counted a corrected row more than once");
+  wait_repairs(bench, 2 * 4 * static_cast<uint64_t>(core) + 4);
+  bench.run_crossings(2);
+  identity("after the commit");
+  bench.run_crossings(crossings(bench, 10));
+}
+
 TestRegistration random_test("mon_random", test_mon_random);
+TestRegistration writeback_test("mon_writeback", test_mon_writeback);
 TestRegistration lanes_test("mon_lanes", test_mon_lanes);
 TestRegistration irq_test("mon_irq", test_mon_irq);
 TestRegistration memory_test("mon_memory", test_mon_memory);
