@@ -99,6 +99,11 @@ testbench watches every row with a correctable upset in the SRAM models and
 tells the model in the cycle its write-back lands, so that the datapath reads
 before it, WB_DONE and WB_DROPPED are known.
 
+The monitor tests were run at CORE 8 (every test, several seeds each) and in
+the full build (every test once, with the seeds of ``dv/tests.list``), all
+passing. They were not run in the build without e/gamma and spy, whose
+testbench was not rebuilt with the monitor.
+
 Saturation and the clear that meets an increment of a saturated counter are
 not reached at the top level (a 16-bit lane field needs 65,535 bad frames of
 one lane), so the model leaves SATURATED open and the unit testbench of

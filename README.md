@@ -139,6 +139,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | --- | --- |
 | Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
+| Monitor tests not run in the lite build | the lite testbench was not rebuilt with the monitor before this landing; the monitor tests ran at CORE 8 and, for the runs listed in the test plan, in the full build |
+| SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
