@@ -73,6 +73,42 @@ port, encoded by the model, to keep the runs short. Every test also writes a
 random subset of rows, and all parameters, over APB, so the read-modify-write
 path is exercised in each commit.
 
+Monitor counters and interrupt
+------------------------------
+
+The model keeps every monitor event with its event cycle from the interface
+specification (`Counters and interrupt`): lane checks at the crossing's phase
+0, CAL and JET datapath reads six cycles after their issue cycle, APB table
+reads by their ``pready``,
+write-backs at the start of their phase 8 plus 2, results, SLVERR responses
+and output headers. A monitor read is then predicted for the value of cycle
+``t + 1``, a MON_CLEAR or W1C cuts at ``t - 1``, and the testbench compares
+``irq`` with the model in every cycle.
+
+Two times are left open by the specification, and there the model gives a
+range instead of a value: which phase 8 the scrubber uses for a given row (it
+knows only that each row of a position is read once in ``2 * rows`` scrub
+reads, and the ``4 * 2 * rows`` bound), and the cycle in which CFG_STATUS
+shows a result. A counter read is accepted
+inside the range, and a status bit or ``irq`` that may or may not be set is
+not compared in that cycle. The tests are built so that the counts they
+assert are fixed anyway. For example, a row read by the scrubber is read
+exactly once in any 16 consecutive crossings (CAL), so two reads of its
+counter placed exactly ``9 * 16 * m`` cycles apart differ by exactly m. The
+testbench watches every row with a correctable upset in the SRAM models and
+tells the model in the cycle its write-back lands, so that the datapath reads
+before it, WB_DONE and WB_DROPPED are known.
+
+The monitor tests were run at CORE 8 (every test, several seeds each) and in
+the full build (every test once, with the seeds of ``dv/tests.list``), all
+passing. They were not run in the build without e/gamma and spy, whose
+testbench was not rebuilt with the monitor.
+
+Saturation and the clear that meets an increment of a saturated counter are
+not reached at the top level (a 16-bit lane field needs 65,535 bad frames of
+one lane), so the model leaves SATURATED open and the unit testbench of
+``dct_mon`` covers them.
+
 NumPy checks
 ------------
 
@@ -419,6 +455,75 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        spy part and the frames are checked for format only
      - replay at the stored BCN
      - CORE 8
+   * - ``mon_lanes``
+     - Each lane error kind (CRC, marker, lane ID, BCN, BC0 misplaced, valid
+       low) on several lanes of one crossing and once more alone, BC0 missing
+       on the BC0 crossing, every lane with a bad CRC in one crossing, loss of
+       alignment and the third bad frame at the orbit's end that relocks at
+       BC0 with no loss, a masked lane, LANE_BAD against the sum of the BAD
+       fields, resync, and a random mixture
+     - none
+     - full, lite, CORE 8
+   * - ``mon_irq``
+     - ``irq`` against the enable and W1C (with and without the byte strobe),
+       a W1C with access ``P0 + 1`` that meets its lane error and keeps the
+       bit and one at ``P0 + 2`` that clears it, MON_CLEAR against an
+       increment of many lanes in the same way, a counter read at ``P0 + 1``
+       and ``P0 + 2``, random status traffic
+     - none
+     - full, lite
+   * - ``mon_memory``
+     - Two rounds so that each bank is once active and once the shadow: a
+       correctable upset in every CAL position at once (datapath, WB_DONE),
+       an uncorrectable active CAL row (datapath and OUT_MEM_UE once per
+       crossing, scrub once per 16 crossings, APB read with SLVERR),
+       correctable shadow CAL rows found by the scrubber and by an APB read,
+       an uncorrectable shadow CAL row (scrub, APB read and write), JET rows
+       under a jet and in the shadow, and corrected datapath and scrub reads
+       against WB_DONE plus WB_DROPPED
+     - none
+     - full, lite, CORE 8
+   * - ``mon_commit``
+     - RESULT counters after OK, MISMATCH, PAST, CANCELLED, RESYNC, UE (an
+       uncorrectable row met by the walk, counted as an APB read), ROLLBACK
+       and a cancelled rollback, with COMMIT_FAILED, COMMIT_DONE and
+       ROLLBACK_DONE raising ``irq``
+     - none
+     - full, lite
+   * - ``mon_slverr``
+     - SLVERR counter and status over unmapped monitor offsets, writes to RO
+       monitor and other registers, misaligned monitor accesses and a write
+       to the active bank, MON_INFO, MON_CLEAR
+     - none
+     - full, lite
+   * - ``mon_reset``
+     - Reset under lane errors with ``irq`` high, a monitor read in the first
+       cycle after reset returns 0, ENABLE cleared, twice
+     - none
+     - full, lite
+   * - ``mon_scrub``
+     - SCRUB_PASS_A and SCRUB_PASS_B grow by one over every ``2 * CORE * 4``
+       crossings, the event cycle E of a pass found from back-to-back reads,
+       MON_CLEAR with access ``E + 1`` (the pass is kept) and ``E + 2`` (it is
+       discarded) at the next passes, and MON_CLEAR does not restart a pass
+     - none
+     - full, lite
+   * - ``mon_random``
+     - Random lane errors on up to every lane, single and adjacent double
+       upsets in both tables and banks (one row per SRAM position at a
+       time), an uncorrectable shadow row set and cleared, SLVERR accesses,
+       W1C, enable and MON_CLEAR writes and shadow table reads, with random
+       monitor reads against the model (120 rounds, 300 at CORE 8)
+     - none
+     - full, lite, CORE 8
+   * - ``mon_writeback``
+     - A correctable shadow row while APB keeps writing another row of the
+       same SRAM, so that its corrections are dropped, four times, each
+       followed by the check that corrected datapath and scrub reads equal
+       WB_DONE plus WB_DROPPED; then a commit whose walk meets a corrected
+       row and counts it once
+     - none
+     - full, lite
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

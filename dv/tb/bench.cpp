@@ -134,6 +134,11 @@ void Bench::step() {
     apb_seen_.cycles = cycle_ - apb_start_;
     dct::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_, apb_seen_.slverr)
                                          : model_.apb_read(apb_addr_);
+    last_expected_ = expected;
+    if (options_.verbose && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u)
+      note(std::string("APB ") + (apb_write_ ? "write" : "read") + " 0x" + hex(apb_addr_).substr(12) + " data 0x" +
+           hex(apb_write_ ? apb_data_ : apb_seen_.rdata).substr(8) + " access " +
+           std::to_string(cycle_ - apb_seen_.cycles + 1) + (apb_seen_.slverr ? " SLVERR" : ""));
     if (compare_apb_ && compare_model_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
       char text[200];
       std::snprintf(text, sizeof text,
@@ -142,22 +147,28 @@ void Bench::step() {
                     expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
       error(text);
     }
-    // A register access takes exactly one wait state
-    if (check_register_timing_ && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != 2 && !first_access_)
+    // A register access takes exactly one wait state, the monitor window four
+    bool monitor = !(apb_addr_ & 3u) && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u;
+    uint64_t wanted = monitor ? 5 : 2;
+    if ((check_register_timing_ || monitor) && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != wanted && !first_access_)
       error("register access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
             " wait states");
     first_access_ = false;
     apb_state_ = ApbState::kDone;
   }
   sample_outputs();
+  check_irq();
 
   top_->clk = 1;
   context_->timeInc(1);
   top_->eval();
   context_->timeInc(1);
+  bool access_next = apb_state_ == ApbState::kSetup;
   if (apb_state_ == ApbState::kSetup) apb_state_ = ApbState::kAccess;
+  watch_repairs();
 
   ++cycle_;
+  if (access_next) model_.apb_access(cycle_ - model_base_);
   if (cycle_ == 3) context_->assertOn(true);
   if (cycle_ % (9 * 64) == 0 && lanes_.running()) {
     uint64_t newest = cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0;
@@ -203,7 +214,7 @@ void Bench::assert_reset() {
   was_locked_ = false;
 }
 
-void Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
+ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
   top_->rst_n = 1;
   first_access_ = true;
   in_reset_ = false;
@@ -218,6 +229,7 @@ void Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) 
   apb_state_ = ApbState::kIdle;
   if (options_.verbose) note("first APB transfer after reset took " + std::to_string(cycle_ - start) + " cycles");
   if (cycle_ - start < 3) error("APB transfer completed during the post-reset bank clear");
+  return apb_seen_;
 }
 
 void Bench::reset(uint64_t low_cycles) {
@@ -246,6 +258,16 @@ ApbSeen Bench::apb(uint16_t addr, bool write, uint32_t data, uint8_t strb) {
   }
   apb_state_ = ApbState::kIdle;
   return apb_seen_;
+}
+
+ApbSeen Bench::apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data, uint8_t strb) {
+  if (cycle_ + 1 > access) error("APB transfer asked for a past access cycle");
+  while (cycle_ + 1 < access) step();
+  return apb(addr, write, data, strb);
+}
+
+uint64_t Bench::crossing_phase0(uint64_t crossing) const {
+  return lanes_.base() + 9 * crossing + earliest_skew_ + 12 + dct::kMonPhase0;
 }
 
 void Bench::expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what) {
@@ -304,6 +326,42 @@ void Bench::track_lock() {
     earliest_skew_ = earliest == 99 ? 0 : earliest;
   }
   was_locked_ = locked;
+}
+
+// The interrupt pin against the model, in every cycle the model can tell
+void Bench::check_irq() {
+  if (cycle_ == 0) return;
+  int expected = in_reset_ ? 0 : model_.irq_expected();
+  uint64_t access = apb_start_ + 1;
+  bool monitor = !(apb_addr_ & 3u) && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u;
+  if (!in_reset_ && apb_state_ == ApbState::kAccess && apb_write_ && monitor && cycle_ >= access + 3)
+    expected = model_.irq_preview(apb_addr_, apb_data_, apb_strb_, access - model_base_);
+  bool seen = top_->irq;
+  if (options_.verbose && (seen != irq_seen_ || expected != irq_expected_last_))
+    note("irq " + std::to_string(seen) + ", model " + std::to_string(expected));
+  irq_seen_ = seen;
+  irq_expected_last_ = expected;
+  if (expected >= 0 && seen != (expected != 0))
+    error(std::string("irq ") + (seen ? "high" : "low") + " where the model expects it " + (expected ? "high" : "low"));
+}
+
+// Correctable rows are rewritten by a write-back in some phase 8. We watch
+// them in the SRAMs and tell the model in the cycle it happens.
+void Bench::watch_repairs() {
+  if (in_reset_) return;
+  for (const auto& [sram, row] : model_.rows_awaiting_repair()) {
+    std::vector<uint32_t> words;
+    if (!dct_sram_read_row(sram, row, words) || words.size() < 8) continue;
+    dct::Row clean = model_.clean_codeword(sram, row);
+    bool same = true;
+    for (int w = 0; w < 8 && same; ++w) same = words[w] == static_cast<uint32_t>(clean[w / 2] >> (32 * (w % 2)));
+    if (same) {
+      if (options_.verbose)
+        note("write-back seen in SRAM " + std::to_string(sram) + " row " + std::to_string(row) + ", last phase 8 at " +
+             std::to_string(model_.last_phase8() + model_base_));
+      model_.repair_seen(sram, row);
+    }
+  }
 }
 
 // Output monitor
@@ -562,6 +620,9 @@ uint32_t Bench::commit(int orbits_ahead, bool expect_ok) {
 // Upsets
 
 void Bench::flip(int sram, int row, int bit) {
+  if (options_.verbose)
+    note("flip SRAM " + std::to_string(sram) + " row " + std::to_string(row) + " bit " + std::to_string(bit) +
+         ", last phase 8 at " + std::to_string(model_.last_phase8() + model_base_));
   if (!dct_sram_flip_bit(sram, row, bit)) error("cannot flip SRAM " + std::to_string(sram));
   model_.flip(sram, row, bit);
 }

@@ -54,16 +54,21 @@ class Bench {
   bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void run_crossings(uint64_t crossings) { run(9 * crossings); }
   uint64_t cycle() const { return cycle_; }
+  uint64_t model_base() const { return model_base_; }
+  // irq as sampled in the last cycle
+  bool irq() const { return irq_seen_; }
 
   // reset, with an APB transfer issued in the first cycle after it ends
   void reset(uint64_t low_cycles = 5);
   void assert_reset();
-  void release_reset_with_access(uint16_t addr, bool write, uint32_t data);
+  ApbSeen release_reset_with_access(uint16_t addr, bool write, uint32_t data);
 
   // APB, every response compared with the model
   ApbSeen apb(uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF);
   bool write(uint16_t addr, uint32_t data, uint8_t strb = 0xF) { return !apb(addr, true, data, strb).slverr; }
   uint32_t read(uint16_t addr) { return apb(addr, false).rdata; }
+  // the model's expectation of the last completed transfer
+  const dct::ApbResult& last_expected() const { return last_expected_; }
   // write and expect the response, counted as an error otherwise
   void expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what);
 
@@ -75,6 +80,11 @@ class Bench {
   // Off while a test drives a unit the model does not cover: APB responses and
   // output frames are then checked for format only
   void compare_model(bool on) { compare_model_ = on; }
+  // crossing k of the lane driver: the cycle of its phase 0, and the crossing now being sent
+  uint64_t crossing_phase0(uint64_t crossing) const;
+  uint64_t current_crossing() const { return cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0; }
+  // start an APB transfer so that its access cycle is the given cycle
+  ApbSeen apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF);
   // register accesses must then complete in their first access cycle
   void check_register_timing(bool on) { check_register_timing_ = on; }
   bool phase0_measured() const { return phase0_measured_; }
@@ -118,6 +128,8 @@ class Bench {
 
  private:
   void sample_outputs();
+  void check_irq();
+  void watch_repairs();
   void check_frame();
   void latency_check(uint64_t start, uint64_t header);
   void track_lock();
@@ -147,6 +159,9 @@ class Bench {
   uint8_t apb_strb_ = 0xF;
   uint64_t apb_start_ = 0;
   ApbSeen apb_seen_{};
+  dct::ApbResult last_expected_{};
+  bool irq_seen_ = false;
+  int irq_expected_last_ = 0;
 
   // output monitor
   dct::FrameWords collecting_{};

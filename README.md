@@ -208,8 +208,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | Issue | Reason |
 | --- | --- |
 | Spy and playback have no model-based tests yet | the reference model of the spy and its top-level tests are written separately from the specification; only `top_spy_smoke` (CORE 8) runs today |
-| The monitor has no top-level tests yet | the reference model of the counters and the top-level tests are written from the specification separately; only the unit testbench `dv/unit/mon` runs |
-| The top-level model does not know the monitor window | until the model is extended, reads of 0x0200 to 0x03FF are predicted as unmapped, and `top_active_write` and `top_apb_timing` use 0x0300 (now the RO register LANE 0, four wait states) as an unmapped address |
+| Monitor tests not run in the lite build | the lite testbench was not rebuilt with the monitor before this landing; the monitor tests ran at CORE 8 and, for the runs listed in the test plan, in the full build |
+| SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
 | `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
