@@ -17,6 +17,8 @@ namespace {
 constexpr uint64_t kApbLimit = 20000;
 constexpr int kReportLimit = 6;
 constexpr int kLatency = 72;
+constexpr size_t kDrivenHistory = 9 * 256;
+constexpr size_t kSeenHistory = 256;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -102,6 +104,8 @@ void Bench::note(const std::string& message) {
 void Bench::step() {
   // lanes
   dct::LaneInputs inputs = lanes_.drive(cycle_);
+  driven_.emplace_back(cycle_, inputs);
+  while (driven_.size() > kDrivenHistory) driven_.pop_front();
   uint64_t all = lanes_.lanes() == 64 ? ~uint64_t{0} : (uint64_t{1} << lanes_.lanes()) - 1;
   top_->lane_valid = inputs.valid & all;
   for (int l = 0; l < lanes_.lanes(); ++l) {
@@ -400,6 +404,8 @@ void Bench::check_frame() {
     frames.pop_front();
   }
   latency_check(collect_start_, seen.lane0[0]);
+  seen_frames_.push_back({collect_start_, seen});
+  while (seen_frames_.size() > kSeenHistory) seen_frames_.pop_front();
   last_lane_bad_ = seen.lane1[1] & 0xFFFFFFFFFull;
   if (seen.lane0[0] & 1u) ++seen_configured_;
   if (seen.lane0[0] & 2u) ++seen_mem_ue_;
@@ -460,6 +466,11 @@ void Bench::latency_check(uint64_t start, uint64_t header) {
   latency_min_ = std::min(latency_min_, best);
   latency_max_ = std::max(latency_max_, best);
   if (best != kLatency) error("latency " + std::to_string(best) + " cycles for BCN " + std::to_string(bcn));
+}
+
+const dct::LaneInputs* Bench::driven(uint64_t cycle) const {
+  if (driven_.empty() || cycle < driven_.front().first || cycle > driven_.back().first) return nullptr;
+  return &driven_[cycle - driven_.front().first].second;
 }
 
 // Configuration

@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <memory>
@@ -101,6 +102,14 @@ class Bench {
   uint64_t seen_energy() const { return seen_energy_; }
   uint64_t seen_mem_ue() const { return seen_mem_ue_; }
   void clear_seen() { seen_configured_ = seen_energy_ = seen_mem_ue_ = 0; }
+
+  // recent lane inputs as driven, and output frames as seen, by testbench cycle
+  struct SeenFrame {
+    uint64_t cycle = 0;
+    dct::FrameWords words;
+  };
+  const dct::LaneInputs* driven(uint64_t cycle) const;
+  const std::deque<SeenFrame>& seen_frames() const { return seen_frames_; }
   int finish();
 
   dct::DctModel& model() { return model_; }
@@ -157,6 +166,8 @@ class Bench {
   uint64_t latency_frames_ = 0;
   int latency_min_ = 1 << 30;
   int latency_max_ = -1;
+  std::deque<std::pair<uint64_t, dct::LaneInputs>> driven_;
+  std::deque<SeenFrame> seen_frames_;
 
   // lock reference for the latency measurement
   bool was_locked_ = false;
