@@ -260,6 +260,107 @@ each run stays near two minutes at the simulation speed of the full design
 (about 750 cycles a second). A single run of 200 takes ``+crossings=200`` and
 ``+max_cycles=2000000`` on the same binary.
 
+Spy and playback
+----------------
+
+The spy tests (``dv/tb/tests_spy.cpp``) read the rings back through the
+indirect window after each freeze. The model compares every response, and the
+test also compares every word it reads with its own record: the tag with the
+BCN the lane driver sent for that crossing, each input word and valid bit with
+the word the lane driver put on that lane (at the lane's skew) for that
+crossing and word, and each output word with the frame the output monitor saw
+80 cycles after the crossing's word 0 reached the alignment point. The trigger
+crossing is found from the testbench's own timing (the cycle of the TRIGGER
+write, the crossing after an injected bad frame, or the window around an
+upset or a failed commit), and the newest entry must be the trigger entry plus
+the post-trigger count.
+
+At CORE 8 every word of every captured entry of both rings is read back. In
+the full build a whole input ring takes about half a million cycles through
+the window, so the full-build tests read the oldest, trigger and newest entry
+and three random entries of the input ring, and every entry of the output ring.
+
+The model does not time uncorrectable reads or the end of a checksum walk. The
+tests of those triggers report the cycles in which the event must fall, the
+model follows every trigger crossing possible in that window, and the test
+settles it from ``SPY_POSITION.TRIGGER``, which must be one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60 16
+
+   * - Test
+     - What it covers
+     - Builds
+   * - ``top_spy_capture_register``
+     - TRIGGER writes with post-trigger counts 0, a random middle value and
+       63, the ring wrapped before the trigger, a second TRIGGER and STOP
+       refused, both rings read back
+     - full, CORE 8
+   * - ``top_spy_capture_lane``
+     - Lane error trigger from a bad CRC with counts 0 and a middle value,
+       loss of alignment from three missing frames with count 63
+     - full, CORE 8
+   * - ``top_spy_capture_mem_ue``
+     - An uncorrectable row of the active CAL bank made while capture runs
+       triggers it (the datapath reads the row every crossing)
+     - full, CORE 8
+   * - ``top_spy_capture_commit``
+     - Commits that fail with MISMATCH (middle count) and PAST (count 63)
+       trigger the capture
+     - full, CORE 8
+   * - ``top_spy_replay``
+     - A captured ring of 64 crossings played on every lane with CAPTURE_OUT
+       gives the captured output frames again, apart from the orbit, the
+       PLAYBACK flag and the CRC, at the same BCN, both as seen and in the
+       output ring; then a loop of 12 entries on a random subset of lanes
+       while the others stay live, stopped in its second pass
+     - full, CORE 8
+   * - ``top_spy_software_playback``
+     - Eight crossings written through the window with bad CRC, wrong BCN,
+       BC0 on the wrong crossing, wrong lane ID, bad marker and a word with
+       valid low on some played lanes; the lane-bad map of every played frame
+       is exactly the lanes with such a frame, and three in a row unalign a
+       lane
+     - full
+   * - ``top_spy_review_case``
+     - Design review, playback at another BCN: a ring captured at BCN 24 to
+       87 of a 100-crossing orbit and played 150 crossings later waits for
+       the stored BCN, starts there, and every played frame passes the link
+       checks and matches the captured one
+     - full
+   * - ``top_spy_no_bcn``
+     - PLAY of a first entry tagged ``0xFFF`` or ``ORBIT_LEN`` is refused,
+       ORBIT_LEN lowered under a waiting playback ends it with NO_BCN, STOP
+       while waiting ends it with STOPPED, and the APB port keeps answering
+     - full
+   * - ``top_spy_lock_lost``
+     - A resync during capture pauses it and it resumes after the relock; a
+       played lane loses its alignment from four bad frames in the ring and a
+       live lane from four missing frames while a subset plays; a resync in
+       mid-pass ends playback with RESYNC and PLAY is refused while unlocked
+     - full
+   * - ``top_spy_reset``
+     - Reset in mid-capture (SPY_STATUS read in the first cycle after it)
+       and in mid-playback of a loop (SPY_CONFIG write in the first cycle);
+       every spy register and tag reads 0 afterwards and a new capture works
+     - full
+   * - ``top_spy_registers``
+     - SLVERR rules of the spy window: commands in the wrong state, two
+       command bits, RO and unmapped offsets, SPY_ADDR out of range, DATA_HI
+       to the output ring, window and setting writes while capture runs,
+       address wrap from entry 63 to 0, STOP without a trigger and STOP at
+       once after ARM
+     - full
+   * - ``top_spy_lite``
+     - CAPS.SPY reads 0 and every spy address answers SLVERR after one wait
+       state, with ``prdata`` 0
+     - lite
+
+Every spy window access in the full and CORE 8 builds must take exactly five
+wait states, and one in the lite build. The latency check of the testbench
+runs on every frame, played ones included.
+
 Running a test
 --------------
 

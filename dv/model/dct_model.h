@@ -5,7 +5,10 @@
 #include <cstdint>
 #include <deque>
 #include <string>
+#include <utility>
 #include <vector>
+
+#include "model_spy.h"
 
 namespace dct {
 
@@ -108,11 +111,14 @@ struct Crossing {
   uint32_t orbit = 0;
   uint64_t lane_bad = 0;
   std::vector<uint32_t> raw;  // GRID*GRID raw towers, index phi*GRID + eta
+  bool playback = false;
+  int play_entry = -1;
+  uint64_t play_lanes = 0;
 };
 
 class DctModel {
  public:
-  DctModel(int core = 16, bool egm_en = true);
+  DctModel(int core = 16, bool egm_en = true, bool spy_en = false);
 
   // Harness calls, in this order within one clock edge: cycle(), then any
   // APB completion of that edge, then flip() and repair().
@@ -136,6 +142,20 @@ class DctModel {
   Row clean_codeword(int sram, int row) const;
   Row physical_row(int sram, int row) const;
   void repair(int sram, int row);
+
+  // Spy. An access to the spy window is handed over in its cycle A + 1, before
+  // cycle(), and its response is then returned by apb_read or apb_write.
+  bool spy_built() const { return spy_en_; }
+  void spy_request(uint16_t addr, bool write, uint32_t data, uint8_t strb);
+  // an uncorrectable read or a failed commit fell somewhere in these cycles
+  void spy_event(SpySource source, uint64_t first, uint64_t last);
+  // keep the states whose trigger entry is this one, false when none is
+  bool spy_resolve_trigger(int entry);
+  int spy_states() const { return static_cast<int>(spy_.size()); }
+  const SpyState& spy() const { return spy_.front(); }
+  int present_tap(int lane) const { return present_tap_[lane]; }
+  // set when the model can no longer follow the spy
+  const std::string& spy_problem() const { return spy_problem_; }
 
   // Expected output
   std::deque<ExpectedFrame>& frames() { return frames_; }
@@ -234,6 +254,27 @@ class DctModel {
   ApbResult table_access(uint16_t addr, bool write, uint32_t data, uint8_t strb, int seen_slverr);
   ApbResult table_clear(uint32_t value, int seen_slverr);
 
+  // spy
+  void spy_reset();
+  void spy_cycle();
+  void spy_crossing_start(Crossing& crossing, uint64_t r_cycle);
+  void spy_resync(uint64_t edge);
+  bool spy_play_word(const Crossing& crossing, int lane, int word, uint64_t& data, bool& valid) const;
+  void spy_tick(SpyState& spy);
+  void spy_trigger(SpyState& spy, uint64_t cycle);
+  bool spy_trigger_open(const SpyState& spy, SpySource source) const;
+  void spy_capture_start(SpyState& spy, uint64_t r_cycle, uint32_t bcn);
+  void spy_dedupe();
+  void spy_finalize(SpyState& spy, int words);
+  void spy_end_capture(SpyState& spy, uint64_t freeze_at);
+  void spy_end_play(SpyState& spy, uint64_t at, uint32_t result);
+  bool spy_busy(const SpyState& spy, uint64_t t) const;
+  ApbResult spy_access(SpyState& spy, uint16_t addr, bool write, uint32_t data, uint8_t strb, uint64_t t);
+  ApbResult spy_command(SpyState& spy, uint32_t command, uint64_t t);
+  uint32_t spy_status(const SpyState& spy, uint64_t t, uint32_t& mask) const;
+  uint32_t spy_position(const SpyState& spy, uint64_t t, uint32_t& mask) const;
+  ApbResult spy_response(uint16_t addr, bool write);
+
   // storage
   Row& sram_row(int sram, int row);
   const Row& sram_row(int sram, int row) const;
@@ -248,6 +289,7 @@ class DctModel {
   int jet_rows_ = 0;
   int jet_rows_per_position_ = 0;
   bool egm_en_;
+  bool spy_en_;
 
   // time and timing knobs
   uint64_t now_ = 0;
@@ -310,6 +352,23 @@ class DctModel {
 
   std::deque<Pending> in_flight_;
   std::deque<ExpectedFrame> frames_;
+
+  // spy
+  std::array<int, kMaxLanes> present_tap_{};
+  std::vector<SpyState> spy_;
+  std::vector<SpyWindow> spy_windows_;
+  std::vector<std::pair<uint64_t, uint32_t>> spy_lane_events_;  // cycle and trigger enable
+  bool spy_new_crossing_ = false;
+  uint64_t spy_new_r_ = 0;
+  uint32_t spy_new_bcn_ = 0;
+  bool spy_request_ = false;
+  uint16_t spy_request_addr_ = 0;
+  bool spy_request_write_ = false;
+  uint32_t spy_request_data_ = 0;
+  uint8_t spy_request_strb_ = 0;
+  bool spy_result_ready_ = false;
+  ApbResult spy_result_{};
+  std::string spy_problem_;
 };
 
 }  // namespace dct

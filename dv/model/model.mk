@@ -8,7 +8,7 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
 
 .PHONY: model-lib model-selftest model-codec-check
 
-$(MODEL_BUILD)/%.o: dv/model/%.cpp dv/model/dct_model.h dv/model/model_codec.h sw/dct_regs.h
+$(MODEL_BUILD)/%.o: dv/model/%.cpp dv/model/dct_model.h dv/model/model_spy.h dv/model/model_codec.h sw/dct_regs.h
 	@mkdir -p $(@D)
 	g++ $(MODEL_CXXFLAGS) -c $< -o $@
 

@@ -356,6 +356,7 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
 
 ApbResult DctModel::apb_read(uint16_t addr) {
   clear_done();
+  if (addr >= DCT_REG_SPY_CTRL && addr < DCT_REG_SPY_CTRL + 0x200u) return spy_response(addr, false);
   if (addr & 3u) return error_response();
   if (addr >= DCT_WIN_CAL_A) return table_access(addr, false, 0, 0, -1);
 
@@ -366,7 +367,8 @@ ApbResult DctModel::apb_read(uint16_t addr) {
     case DCT_REG_ID:
       return read_response(DCT_ID_VALUE);
     case DCT_REG_CAPS:
-      return read_response(static_cast<uint32_t>(egm_en_) | (static_cast<uint32_t>(lanes_count_) << 8) |
+      return read_response(static_cast<uint32_t>(egm_en_) | (static_cast<uint32_t>(spy_en_) << 1) |
+                           (static_cast<uint32_t>(lanes_count_) << 8) |
                            (static_cast<uint32_t>(core_) << 16));
     case DCT_REG_LINK_CTRL:
       return read_response(static_cast<uint32_t>(force_lock_) << 1, link_recent ? ~2u : ~0u);
@@ -419,6 +421,7 @@ ApbResult DctModel::apb_read(uint16_t addr) {
 
 ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr) {
   clear_done();
+  if (addr >= DCT_REG_SPY_CTRL && addr < DCT_REG_SPY_CTRL + 0x200u) return spy_response(addr, true);
   if (addr & 3u) return error_response();
   if (addr >= DCT_WIN_CAL_A) return table_access(addr, true, data, strb, seen_slverr);
 

@@ -76,6 +76,7 @@ FrameWords DctModel::build_frame(const Crossing& crossing, int bank) const {
   header |= static_cast<uint64_t>(egm_en_) << 5;
   header |= static_cast<uint64_t>(bank) << 4;
   header |= static_cast<uint64_t>(crossing.lane_bad != 0) << 3;
+  header |= static_cast<uint64_t>(crossing.playback) << 2;
   header |= static_cast<uint64_t>(mem_ue) << 1;
   header |= static_cast<uint64_t>(bank_.configured[bank]);
 

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 
+#include "../../sw/dct_regs.h"
 #include "dct_model.h"
 #include "model_codec.h"
 
@@ -18,7 +19,7 @@ bool is_bc0_header(bool valid, uint64_t word) { return valid && (word >> 56) == 
 
 }  // namespace
 
-DctModel::DctModel(int core, bool egm_en) : core_(core), egm_en_(egm_en) {
+DctModel::DctModel(int core, bool egm_en, bool spy_en) : core_(core), egm_en_(egm_en), spy_en_(spy_en) {
   if (core_ != 8 && core_ != 16) core_ = 16;
   grid_ = core_ + 8;
   lanes_count_ = grid_ * grid_ / 16;
@@ -77,6 +78,7 @@ void DctModel::reset() {
 
   in_flight_.clear();
   frames_.clear();
+  spy_reset();
 }
 
 void DctModel::clear_done() {
@@ -137,6 +139,7 @@ void DctModel::cycle(const LaneInputs& inputs) {
     if (hold_target_ != 0 && now_ >= hold_target_) hold_target_ = 0;
     if (phase_ == 0) phase0_tick();
   }
+  if (spy_en_) spy_cycle();
 
   // retire crossings whose output has been presented
   while (!in_flight_.empty() && in_flight_.front().tagged &&
@@ -219,6 +222,7 @@ void DctModel::decide_lock() {
       lane.aligned = true;
       lane.tap = static_cast<int>(lock_r_ - (collect_start_ + first[l]));
     }
+    present_tap_[l] = lane.tap;
   }
   locked_ = true;
   bcn_ = 0;
@@ -237,13 +241,14 @@ void DctModel::crossing_start(uint64_t index) {
     ++bcn_;
   }
   if (bcn_ == 0) relock_lanes(now_);
-  if (index < kFirstBcn) return;
 
   Crossing crossing;
   crossing.index = index;
   crossing.a_cycle = now_ + 8;
   crossing.bcn = bcn_;
   crossing.orbit = orbit_;
+  if (spy_en_) spy_crossing_start(crossing, now_);
+  if (index < kFirstBcn) return;
   arriving_.push_back(crossing);
 }
 
@@ -258,6 +263,7 @@ void DctModel::relock_lanes(uint64_t r_cycle) {
       if (!lanes_[l].aligned || lanes_[l].tap != tap) mark_status_change();
       lanes_[l].aligned = true;
       lanes_[l].tap = tap;
+      present_tap_[l] = tap;
       break;
     }
   }
@@ -278,6 +284,7 @@ void DctModel::crossing_check(Crossing crossing) {
       for (int k = 0; k < kFrameWords; ++k) {
         bool valid = false;
         words[k] = lane_word(l, r_cycle - lane.tap + k, valid);
+        if (crossing.playback) spy_play_word(crossing, l, k, words[k], valid);
         if (!valid) frame_bad = true;
       }
       uint64_t header = words[0];
@@ -288,9 +295,11 @@ void DctModel::crossing_check(Crossing crossing) {
       if ((words[8] & 0xFFFF) != codec::crc16_words(words.data(), 8)) frame_bad = true;
 
       if (frame_bad) {
+        if (spy_en_) spy_lane_events_.emplace_back(crossing.a_cycle + 2, DCT_SPY_CONFIG_TRIG_LANE_ERROR);
         if (++lane.bad_run >= kBadRunUnlock) {
           lane = Lane{};
           mark_status_change();
+          if (spy_en_) spy_lane_events_.emplace_back(crossing.a_cycle + 2, DCT_SPY_CONFIG_TRIG_LANE_LOST);
         }
       } else {
         lane.bad_run = 0;
@@ -329,6 +338,7 @@ void DctModel::do_resync() {
   hold_target_ = 0;
   mark_status_change();
   if (commit_ != CommitState::kIdle || bank_.rollback_pending) commit_finish(6);
+  if (spy_en_) spy_resync(now_ ? now_ - 1 : 0);
 }
 
 }  // namespace dct

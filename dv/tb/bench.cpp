@@ -20,6 +20,8 @@ constexpr int kLatency = 72;
 constexpr size_t kDrivenHistory = 9 * 256;
 constexpr size_t kSeenHistory = 256;
 
+bool spy_window(uint16_t addr) { return addr >= DCT_REG_SPY_CTRL && addr < DCT_REG_SPY_CTRL + 0x200u; }
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "%016" PRIx64, value);
@@ -33,7 +35,7 @@ Bench::Bench(const Options& options, int argc, char** argv)
       context_(new VerilatedContext),
       core_(TB_CORE),
       egm_(TB_EGM_EN != 0),
-      model_(TB_CORE, TB_EGM_EN != 0),
+      model_(TB_CORE, TB_EGM_EN != 0, TB_SPY_EN != 0),
       lanes_(TB_CORE),
       rng_(options.seed * 0x9E3779B97F4A7C15ull + 1) {
   context_->commandArgs(argc, argv);
@@ -125,6 +127,10 @@ void Bench::step() {
   top_->clk = 0;
   top_->eval();
 
+  // The spy acts on a transfer in its cycle A + 1, so the model hears of it then
+  if (apb_state_ == ApbState::kAccess && cycle_ == apb_start_ + 2 && spy_window(apb_addr_) && model_.spy_built())
+    model_.spy_request(apb_addr_, apb_write_, apb_data_, apb_write_ ? apb_strb_ : 0);
+
   // model first, then the APB completion of this edge
   model_.cycle(inputs);
   track_lock();
@@ -143,8 +149,13 @@ void Bench::step() {
                     expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
       error(text);
     }
+    // five wait states in the spy window, one where it is not mapped
+    if (spy_window(apb_addr_) && !first_access_ && apb_seen_.cycles != (model_.spy_built() ? 6u : 2u))
+      error("spy window access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
+            " wait states");
     // A register access takes exactly one wait state
-    if (check_register_timing_ && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != 2 && !first_access_)
+    if (check_register_timing_ && apb_addr_ < DCT_WIN_CAL_A && !spy_window(apb_addr_) && apb_seen_.cycles != 2 &&
+        !first_access_)
       error("register access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
             " wait states");
     first_access_ = false;
@@ -582,6 +593,7 @@ int Bench::finish() {
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);
   if (compared_ == 0) error("no output frame was compared");
+  if (!model_.spy_problem().empty()) error("model: " + model_.spy_problem());
   if (!model_.frames().empty()) {
     uint64_t now = cycle_ - model_base_;
     for (const auto& frame : model_.frames()) {

@@ -903,7 +903,10 @@ void test_numpy(Bench& bench) {
 
 }  // namespace
 
+bool run_spy_test(Bench& bench);
+
 bool run_test(Bench& bench) {
+  if (run_spy_test(bench)) return true;
   static const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"top_smoke", test_smoke},
       {"top_latency", test_latency},

@@ -1,0 +1,740 @@
+// Spy capture, trigger, ring window and playback
+
+#include <algorithm>
+
+#include "../../sw/dct_regs.h"
+#include "dct_model.h"
+
+namespace dct {
+
+namespace {
+
+// Status bits whose cycle the specification leaves open are not compared for
+// this many cycles either side of their change.
+constexpr uint64_t kSlack = 2;
+constexpr uint64_t kOutputStart = 80;
+constexpr uint64_t kFreeze = 90;
+constexpr size_t kMaxStates = 256;
+
+constexpr uint32_t kConfigFields = 0x0F3Fu;
+constexpr uint32_t kPlayFields = 0x33F3Fu;
+constexpr uint32_t kAddrFields = 0x013F0F3Fu;
+
+constexpr uint32_t kArmed = DCT_SPY_STATUS_ARMED;
+constexpr uint32_t kTriggered = DCT_SPY_STATUS_TRIGGERED;
+constexpr uint32_t kWaiting = DCT_SPY_STATUS_WAITING;
+constexpr uint32_t kPlaying = DCT_SPY_STATUS_PLAYING;
+constexpr uint32_t kBusy = DCT_SPY_STATUS_BUSY;
+constexpr uint32_t kResult = 0x700u;
+
+uint32_t strobe_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; ++b) {
+    if ((strb >> b) & 1u) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+ApbResult refused() {
+  ApbResult result;
+  result.slverr = true;
+  result.rdata = 0;
+  return result;
+}
+
+ApbResult value(uint32_t data, uint32_t mask = 0xFFFFFFFFu) {
+  ApbResult result;
+  result.rdata = data;
+  result.rdata_mask = mask;
+  return result;
+}
+
+ApbResult written() {
+  ApbResult result;
+  result.rdata_mask = 0;
+  return result;
+}
+
+int addr_lane(uint32_t addr) { return static_cast<int>(addr & 0x3Fu); }
+int addr_word(uint32_t addr) { return static_cast<int>((addr >> 8) & 0xFu); }
+int addr_entry(uint32_t addr) { return static_cast<int>((addr >> 16) & 0x3Fu); }
+int addr_ring(uint32_t addr) { return static_cast<int>((addr >> 24) & 1u); }
+
+void fuzz(SpyState& spy, int reg, uint32_t bits, uint64_t from, uint64_t to) {
+  spy.fuzz.push_back({reg, bits, from > kSlack ? from - kSlack : 0, to + kSlack});
+}
+
+int post_count(const SpyState& spy) { return static_cast<int>(spy.config & 0x3Fu); }
+int play_first(const SpyState& spy) { return static_cast<int>(spy.play & 0x3Fu); }
+int play_length(const SpyState& spy) { return static_cast<int>((spy.play >> 8) & 0x3Fu) + 1; }
+
+}  // namespace
+
+bool SpyState::same_control(const SpyState& other) const {
+  return armed == other.armed && capture_busy == other.capture_busy && stopping == other.stopping &&
+         triggered == other.triggered && trigger_pending == other.trigger_pending && frozen == other.frozen &&
+         freeze_pending == other.freeze_pending && freeze_at == other.freeze_at && next == other.next &&
+         filled == other.filled && trigger_entry == other.trigger_entry && after_trigger == other.after_trigger &&
+         current.active == other.current.active && current.last == other.current.last &&
+         window_done == other.window_done;
+}
+
+void DctModel::spy_reset() {
+  present_tap_.fill(0);
+  spy_.assign(1, SpyState{});
+  spy_windows_.clear();
+  spy_lane_events_.clear();
+  spy_new_crossing_ = false;
+  spy_request_ = false;
+  spy_result_ready_ = false;
+}
+
+void DctModel::spy_request(uint16_t addr, bool write, uint32_t data, uint8_t strb) {
+  spy_request_ = true;
+  spy_request_addr_ = addr;
+  spy_request_write_ = write;
+  spy_request_data_ = data;
+  spy_request_strb_ = strb;
+  spy_result_ready_ = false;
+}
+
+bool DctModel::spy_busy(const SpyState& spy, uint64_t t) const {
+  return spy.capture_busy || spy.waiting || spy.playing || t < spy.busy_until;
+}
+
+bool DctModel::spy_trigger_open(const SpyState& spy, SpySource source) const {
+  uint32_t enable = source == SpySource::kMemUe ? DCT_SPY_CONFIG_TRIG_MEM_UE : DCT_SPY_CONFIG_TRIG_COMMIT_FAIL;
+  return spy.armed && !spy.triggered && !spy.trigger_pending && (spy.config & enable);
+}
+
+// Per cycle: timed changes, trigger events, the APB access of this cycle,
+// then the start of a captured crossing
+void DctModel::spy_cycle() {
+  uint64_t t = now_;
+  for (SpyState& spy : spy_) spy_tick(spy);
+
+  // lane events
+  for (auto& [cycle, enable] : spy_lane_events_) {
+    if (cycle != t) continue;
+    for (SpyState& spy : spy_) {
+      if (spy.config & enable) spy_trigger(spy, t);
+    }
+  }
+  spy_lane_events_.erase(std::remove_if(spy_lane_events_.begin(), spy_lane_events_.end(),
+                                        [&](const std::pair<uint64_t, uint32_t>& event) { return event.first <= t; }),
+                         spy_lane_events_.end());
+
+  // reported windows: every cycle of the window may be the event
+  for (size_t w = 0; w < spy_windows_.size(); ++w) {
+    const SpyWindow& window = spy_windows_[w];
+    if (t < window.first || t > window.last) continue;
+    std::vector<SpyState> states;
+    for (SpyState& spy : spy_) {
+      if (spy.window_done[w]) {
+        states.push_back(spy);
+        continue;
+      }
+      if (t == window.last) {
+        if (spy_trigger_open(spy, window.source)) spy_trigger(spy, t);
+        spy.window_done[w] = 1;
+        states.push_back(spy);
+        continue;
+      }
+      states.push_back(spy);
+      if (spy_trigger_open(spy, window.source)) {
+        SpyState fired = spy;
+        spy_trigger(fired, t);
+        fired.window_done[w] = 1;
+        states.push_back(fired);
+      }
+    }
+    spy_.swap(states);
+    spy_dedupe();
+  }
+
+  // APB access in its cycle A + 1
+  if (spy_request_) {
+    spy_request_ = false;
+    std::vector<ApbResult> results;
+    for (SpyState& spy : spy_)
+      results.push_back(spy_access(spy, spy_request_addr_, spy_request_write_, spy_request_data_, spy_request_strb_, t));
+    ApbResult merged = results.front();
+    for (const ApbResult& other : results) {
+      if (other.slverr != merged.slverr) merged.slverr_known = false;
+      merged.rdata_mask &= other.rdata_mask & ~(other.rdata ^ merged.rdata);
+    }
+    spy_result_ = merged;
+    spy_result_ready_ = true;
+  }
+
+  if (spy_new_crossing_) {
+    spy_new_crossing_ = false;
+    for (SpyState& spy : spy_) spy_capture_start(spy, spy_new_r_, spy_new_bcn_);
+  }
+}
+
+void DctModel::spy_dedupe() {
+  std::vector<SpyState> unique;
+  for (SpyState& spy : spy_) {
+    bool seen = false;
+    for (const SpyState& kept : unique) seen |= kept.same_control(spy);
+    if (!seen) unique.push_back(std::move(spy));
+  }
+  spy_.swap(unique);
+  if (spy_.size() > kMaxStates && spy_problem_.empty())
+    spy_problem_ = "more than " + std::to_string(kMaxStates) + " possible spy states";
+}
+
+void DctModel::spy_tick(SpyState& spy) {
+  uint64_t t = now_;
+  if (spy.current.active && t == spy.current.r + kSpyWords) spy_finalize(spy, kSpyWords);
+  if (spy.freeze_pending && t >= spy.freeze_at) {
+    spy.freeze_pending = false;
+    spy.frozen = true;
+    spy.capture_busy = false;
+  }
+  if (spy.end_pending && t >= spy.end_at) {
+    spy.end_pending = false;
+    spy.waiting = false;
+    spy.playing = false;
+    spy.result = spy.end_result;
+  }
+
+  // output words of a captured or played crossing, R + 80 to R + 88
+  for (auto it = spy.output_writes.begin(); it != spy.output_writes.end();) {
+    if (t < it->r + kOutputStart + 8) {
+      ++it;
+      continue;
+    }
+    const ExpectedFrame* frame = nullptr;
+    for (const ExpectedFrame& candidate : frames_) {
+      if (candidate.cycle == it->r + kOutputStart) frame = &candidate;
+    }
+    for (int k = 0; k < kSpyWords; ++k) {
+      for (int o = 0; o < 2; ++o) {
+        int index = SpyRing::out_index(it->entry, k, o);
+        uint64_t word = 0, mask = ~uint64_t{0};
+        if (frame && !frame->options.empty()) {
+          word = o ? frame->options.front().lane1[k] : frame->options.front().lane0[k];
+          for (const FrameWords& option : frame->options) mask &= ~(word ^ (o ? option.lane1[k] : option.lane0[k]));
+        }
+        spy.ring.out_data[index] = word;
+        spy.ring.out_mask[index] = mask;
+      }
+    }
+    it = spy.output_writes.erase(it);
+  }
+
+  // forget old fuzz
+  spy.fuzz.erase(std::remove_if(spy.fuzz.begin(), spy.fuzz.end(), [&](const SpyFuzz& entry) { return entry.to < t; }),
+                 spy.fuzz.end());
+}
+
+// The trigger crossing is the captured crossing at the alignment point in the
+// event cycle, or else the next captured one
+void DctModel::spy_trigger(SpyState& spy, uint64_t cycle) {
+  if (!spy.armed || spy.triggered || spy.trigger_pending) return;
+  spy.trigger_cycle = cycle;
+  if (spy.current.active && spy.current.r <= cycle && cycle <= spy.current.r + 8) {
+    spy.triggered = true;
+    spy.trigger_entry = spy.current.entry;
+    spy.after_trigger = 0;
+    if (post_count(spy) == 0) spy.current.last = true;
+    fuzz(spy, 0, kTriggered, cycle, cycle + 10);
+    fuzz(spy, 1, 0x3F0000u, cycle, cycle + 10);
+  } else {
+    spy.trigger_pending = true;
+  }
+}
+
+void DctModel::spy_capture_start(SpyState& spy, uint64_t r_cycle, uint32_t bcn) {
+  if (!spy.armed || spy.stopping) return;
+  SpyCrossing& crossing = spy.current;
+  crossing = SpyCrossing{};
+  crossing.active = true;
+  crossing.entry = spy.next;
+  crossing.r = r_cycle;
+  crossing.next_before = spy.next;
+  crossing.filled_before = spy.filled;
+  for (int l = 0; l < kSpyLanes; ++l) crossing.taps[l] = present_tap_[l];
+  spy.next = (spy.next + 1) % kSpyEntries;
+  spy.filled = std::min(kSpyEntries, spy.filled + 1);
+  spy.ring.tags[crossing.entry] = bcn;
+  spy.log.emplace_back(r_cycle, crossing.entry);
+  if (spy.log.size() > 2 * kSpyEntries) spy.log.erase(spy.log.begin());
+
+  if (spy.trigger_pending) {
+    spy.trigger_pending = false;
+    spy.triggered = true;
+    spy.trigger_entry = crossing.entry;
+    spy.after_trigger = 0;
+    if (post_count(spy) == 0) crossing.last = true;
+    fuzz(spy, 0, kTriggered, r_cycle, r_cycle + 10);
+    fuzz(spy, 1, 0x3F0000u, r_cycle, r_cycle + 10);
+  } else if (spy.triggered) {
+    if (++spy.after_trigger == post_count(spy)) crossing.last = true;
+  }
+}
+
+// Write the first words of the crossing being captured into its entry
+void DctModel::spy_finalize(SpyState& spy, int words) {
+  SpyCrossing& crossing = spy.current;
+  for (int k = 0; k < words; ++k) {
+    for (int l = 0; l < lanes_count_; ++l) {
+      bool valid = false;
+      uint64_t word = lane_word(l, crossing.r + k - crossing.taps[l], valid);
+      int index = SpyRing::in_index(crossing.entry, k, l);
+      spy.ring.in_data[index] = word;
+      spy.ring.in_valid[index] = valid;
+      spy.ring.in_known[index] = 1;
+    }
+  }
+  crossing.active = false;
+  fuzz(spy, 1, 0x7F003F3Fu, now_, now_);
+  spy.have_last = true;
+  spy.last_r = crossing.r;
+  spy.output_writes.push_back({crossing.entry, crossing.r});
+  if (crossing.last) spy_end_capture(spy, crossing.r + kFreeze);
+}
+
+void DctModel::spy_end_capture(SpyState& spy, uint64_t freeze_at) {
+  uint64_t t = now_;
+  spy.armed = false;
+  spy.stopping = false;
+  spy.trigger_pending = false;
+  spy.capture_end = t;
+  spy.freeze_pending = true;
+  spy.freeze_at = freeze_at;
+  fuzz(spy, 0, kArmed, t, t + 1);
+}
+
+void DctModel::spy_end_play(SpyState& spy, uint64_t at, uint32_t result) {
+  spy.end_pending = true;
+  spy.end_at = at;
+  spy.end_result = result;
+  spy.busy_until = std::max(at, spy.played_any ? spy.played_r + kFreeze : at);
+}
+
+// Playback decision and the entry played on a crossing
+void DctModel::spy_crossing_start(Crossing& crossing, uint64_t r_cycle) {
+  spy_new_crossing_ = true;
+  spy_new_r_ = r_cycle;
+  spy_new_bcn_ = crossing.bcn;
+
+  for (size_t s = 0; s < spy_.size(); ++s) {
+    SpyState& spy = spy_[s];
+    int first = play_first(spy);
+    if (spy.waiting && !spy.playing && !spy.end_pending && r_cycle >= spy.play_from) {
+      if (spy.ring.tags[first] >= orbit_len_) {
+        spy_end_play(spy, r_cycle, DCT_PLAY_RESULT_NO_BCN);
+        fuzz(spy, 0, kWaiting | kBusy | kResult, r_cycle - 3, r_cycle + 9);
+      } else if (spy.ring.tags[first] == crossing.bcn) {
+        spy.waiting = false;
+        spy.playing = true;
+        spy.pass_index = 0;
+        fuzz(spy, 0, kWaiting | kPlaying, r_cycle - 3, r_cycle + 1);
+      }
+    }
+    if (!spy.playing || spy.end_pending) continue;
+
+    int entry = (first + spy.pass_index) % kSpyEntries;
+    if (s == 0) {
+      crossing.playback = true;
+      crossing.play_entry = entry;
+      crossing.play_lanes = spy.play_lanes;
+    }
+    if (spy.play & DCT_SPY_PLAY_CAPTURE_OUT) spy.output_writes.push_back({entry, r_cycle});
+    spy.played_any = true;
+    spy.played_r = r_cycle;
+    if (++spy.pass_index < play_length(spy)) continue;
+
+    if ((spy.play & DCT_SPY_PLAY_LOOP) && !spy.last_pass) {
+      spy.playing = false;
+      spy.waiting = true;
+      spy.play_from = r_cycle + 1;
+      fuzz(spy, 0, kWaiting | kPlaying, r_cycle, r_cycle + 9);
+    } else {
+      spy_end_play(spy, r_cycle + 8, spy.last_pass ? DCT_PLAY_RESULT_STOPPED : DCT_PLAY_RESULT_DONE);
+    }
+  }
+}
+
+bool DctModel::spy_play_word(const Crossing& crossing, int lane, int word, uint64_t& data, bool& valid) const {
+  if (!crossing.playback || !((crossing.play_lanes >> lane) & 1u)) return false;
+  int index = SpyRing::in_index(crossing.play_entry, word, lane);
+  data = spy_.front().ring.in_data[index];
+  valid = spy_.front().ring.in_valid[index];
+  return true;
+}
+
+// A resync cuts the crossing at the alignment point after cycle A, the cycle
+// before the edge at which the write completed
+void DctModel::spy_resync(uint64_t edge) {
+  for (SpyState& spy : spy_) {
+    SpyCrossing& crossing = spy.current;
+    if (crossing.active) {
+      if (crossing.r >= edge) {
+        spy.next = crossing.next_before;
+        spy.filled = crossing.filled_before;
+        if (!spy.log.empty()) spy.log.pop_back();
+        if (spy.triggered && spy.trigger_entry == crossing.entry && spy.after_trigger == 0) {
+          spy.triggered = false;
+          spy.trigger_pending = true;
+        } else if (spy.triggered && spy.after_trigger > 0) {
+          --spy.after_trigger;
+        }
+        crossing.active = false;
+      } else {
+        spy_finalize(spy, static_cast<int>(edge - crossing.r));
+      }
+    }
+    bool running = spy.waiting || spy.playing || (spy.end_pending && spy.end_at > edge);
+    if (running) {
+      spy_end_play(spy, edge + 2, DCT_PLAY_RESULT_RESYNC);
+      if (spy.played_any) fuzz(spy, 0, kBusy, edge + 2, spy.played_r + kFreeze);
+    }
+  }
+}
+
+// Reported event windows. The part of the window already past is applied
+// from the capture log, the rest cycle by cycle in spy_cycle().
+void DctModel::spy_event(SpySource source, uint64_t first, uint64_t last) {
+  if (!spy_en_) return;
+  uint64_t t = now_;
+  size_t w = spy_windows_.size();
+  spy_windows_.push_back({source, first, last});
+  for (SpyState& spy : spy_) spy.window_done.push_back(0);
+  if (first >= t) return;
+
+  std::vector<SpyState> states;
+  for (SpyState& spy : spy_) {
+    bool added = false;
+    for (uint64_t c = first; c < t && c <= last; ++c) {
+      uint32_t enable = source == SpySource::kMemUe ? DCT_SPY_CONFIG_TRIG_MEM_UE : DCT_SPY_CONFIG_TRIG_COMMIT_FAIL;
+      bool armed_then = c >= spy.arm_cycle && (spy.armed || spy.capture_end > c) && (spy.config & enable) &&
+                        (spy.arm_cycle != 0 || spy.armed);
+      bool earlier = (spy.triggered || spy.trigger_pending) && spy.trigger_cycle <= c;
+      if (!armed_then || earlier) continue;
+
+      SpyState fired = spy;
+      fired.window_done[w] = 1;
+      fired.trigger_cycle = c;
+      size_t found = spy.log.size();
+      for (size_t i = 0; i < spy.log.size(); ++i) {
+        if (spy.log[i].first + 8 >= c) {
+          found = i;
+          break;
+        }
+      }
+      if (found < spy.log.size()) {
+        fired.triggered = true;
+        fired.trigger_pending = false;
+        fired.trigger_entry = spy.log[found].second;
+        fired.after_trigger = static_cast<int>(spy.log.size() - 1 - found);
+        int n = post_count(spy);
+        if (fired.after_trigger > n || (fired.after_trigger == n && !fired.current.active)) {
+          if (spy_problem_.empty()) spy_problem_ = "an event window was reported after its capture ended";
+          continue;
+        }
+        if (fired.after_trigger == n) fired.current.last = true;
+      } else {
+        if (!fired.armed) continue;
+        fired.triggered = false;
+        fired.trigger_pending = true;
+      }
+      states.push_back(fired);
+      added = true;
+    }
+    if (last >= t || !added) {
+      if (last < t) spy.window_done[w] = 1;
+      states.push_back(spy);
+    }
+  }
+  spy_.swap(states);
+  spy_dedupe();
+}
+
+bool DctModel::spy_resolve_trigger(int entry) {
+  std::vector<SpyState> kept;
+  for (SpyState& spy : spy_) {
+    if (spy.triggered && spy.trigger_entry == entry) kept.push_back(spy);
+  }
+  if (kept.empty()) return false;
+  spy_.swap(kept);
+  return true;
+}
+
+uint32_t DctModel::spy_status(const SpyState& spy, uint64_t t, uint32_t& mask) const {
+  uint32_t status = 0;
+  if (spy.armed) status |= kArmed;
+  if (spy.triggered) status |= kTriggered;
+  if (spy.frozen) status |= DCT_SPY_STATUS_FROZEN;
+  if (spy.waiting) status |= kWaiting;
+  if (spy.playing) status |= kPlaying;
+  if (spy_busy(spy, t)) status |= kBusy;
+  status |= (spy.result & 7u) << 8;
+  mask = 0xFFFFFFFFu;
+  for (const SpyFuzz& entry : spy.fuzz) {
+    if (entry.reg == 0 && entry.from <= t && t <= entry.to) mask &= ~entry.bits;
+  }
+  return status;
+}
+
+uint32_t DctModel::spy_position(const SpyState& spy, uint64_t t, uint32_t& mask) const {
+  auto pack = [&](int next, int filled) {
+    int oldest = filled < kSpyEntries ? spy.start : next;
+    if (filled == 0) oldest = next;
+    uint32_t position = static_cast<uint32_t>(next) | (static_cast<uint32_t>(oldest) << 8) |
+                        (static_cast<uint32_t>(filled) << 24);
+    if (spy.triggered) position |= static_cast<uint32_t>(spy.trigger_entry) << 16;
+    return position;
+  };
+  uint32_t position = pack(spy.next, spy.filled);
+  mask = 0xFFFFFFFFu;
+  if (!spy.triggered) mask &= ~0x3F0000u;
+
+  // NEXT and FILLED may advance anywhere within the crossing being captured
+  if (spy.current.active) mask &= ~(position ^ pack(spy.current.next_before, spy.current.filled_before));
+  for (const SpyFuzz& entry : spy.fuzz) {
+    if (entry.reg == 1 && entry.from <= t && t <= entry.to) mask &= ~entry.bits;
+  }
+  return position;
+}
+
+ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
+  if (command & (command - 1)) return refused();
+  bool busy = spy_busy(spy, t);
+  bool playback = spy.waiting || spy.playing;
+  switch (command) {
+    case 0:
+      return written();
+
+    case DCT_SPY_CTRL_ARM:
+      if (busy) return refused();
+      spy.armed = true;
+      spy.capture_busy = true;
+      spy.stopping = false;
+      spy.triggered = false;
+      spy.trigger_pending = false;
+      spy.frozen = false;
+      spy.freeze_pending = false;
+      spy.start = spy.next;
+      spy.filled = 0;
+      spy.after_trigger = 0;
+      spy.have_last = false;
+      spy.arm_cycle = t;
+      spy.capture_end = 0;
+      spy.log.clear();
+      return written();
+
+    case DCT_SPY_CTRL_TRIGGER:
+      if (!spy.armed || spy.triggered) return refused();
+      spy_trigger(spy, t);
+      return written();
+
+    case DCT_SPY_CTRL_PLAY:
+      if (busy || !locked_ || spy.ring.tags[play_first(spy)] >= orbit_len_) return refused();
+      spy.waiting = true;
+      spy.playing = false;
+      spy.last_pass = false;
+      spy.play_from = t + 3;
+      spy.pass_index = 0;
+      spy.played_any = false;
+      return written();
+
+    case DCT_SPY_CTRL_STOP:
+      if (!spy.armed && !playback) return refused();
+      if (spy.armed) {
+        if (spy.current.active) {
+          spy.stopping = true;
+          spy.current.last = true;
+        } else {
+          uint64_t freeze_at = spy.have_last ? std::max(t + 1, spy.last_r + kFreeze) : t + 1;
+          spy_end_capture(spy, freeze_at);
+        }
+      }
+      if (playback) {
+        if (spy.playing) {
+          spy.last_pass = true;
+        } else {
+          // a pass decided for a crossing up to two cycles ahead still plays
+          uint64_t r_next = lock_r_ + 9 * next_crossing_;
+          uint32_t bcn_next = bcn_ + 1 >= orbit_len_ ? 0 : bcn_ + 1;
+          bool starts = locked_ && r_next <= t + 2 && r_next >= spy.play_from &&
+                        spy.ring.tags[play_first(spy)] == bcn_next;
+          if (starts) {
+            spy.last_pass = true;
+          } else {
+            spy_end_play(spy, t + 1, DCT_PLAY_RESULT_STOPPED);
+          }
+        }
+      }
+      return written();
+
+    default:
+      return refused();
+  }
+}
+
+ApbResult DctModel::spy_access(SpyState& spy, uint16_t addr, bool write, uint32_t data, uint8_t strb, uint64_t t) {
+  if (addr & 3u) return refused();
+  bool busy = spy_busy(spy, t);
+  uint32_t strobed = strobe_mask(strb);
+  auto merge = [&](uint32_t old_value) { return (old_value & ~strobed) | (data & strobed); };
+  uint64_t lanes = lanes_count_ == 64 ? ~uint64_t{0} : (uint64_t{1} << lanes_count_) - 1;
+  int ring = addr_ring(spy.addr);
+  int entry = addr_entry(spy.addr);
+  int word = addr_word(spy.addr);
+  int lane = addr_lane(spy.addr);
+  auto advance = [&] {
+    int lane_count = ring ? 2 : lanes_count_;
+    if (++lane >= lane_count) {
+      lane = 0;
+      if (++word >= kSpyWords) {
+        word = 0;
+        entry = (entry + 1) % kSpyEntries;
+      }
+    }
+    spy.addr = (static_cast<uint32_t>(ring) << 24) | (static_cast<uint32_t>(entry) << 16) |
+               (static_cast<uint32_t>(word) << 8) | static_cast<uint32_t>(lane);
+  };
+
+  switch (addr) {
+    case DCT_REG_SPY_CTRL:
+      if (!write) return value(0);
+      return spy_command(spy, data & strobed & 0xFu, t);
+
+    case DCT_REG_SPY_CONFIG:
+      if (!write) return value(spy.config);
+      if (busy) return refused();
+      spy.config = merge(spy.config) & kConfigFields;
+      return written();
+
+    case DCT_REG_SPY_STATUS: {
+      if (write) return refused();
+      uint32_t mask = 0;
+      uint32_t status = spy_status(spy, t, mask);
+      return value(status, mask);
+    }
+
+    case DCT_REG_SPY_POSITION: {
+      if (write) return refused();
+      uint32_t mask = 0;
+      uint32_t position = spy_position(spy, t, mask);
+      return value(position, mask);
+    }
+
+    case DCT_REG_SPY_PLAY:
+      if (!write) return value(spy.play);
+      if (busy) return refused();
+      spy.play = merge(spy.play) & kPlayFields;
+      return written();
+
+    case DCT_REG_PLAY_LANES_LO:
+      if (!write) return value(static_cast<uint32_t>(spy.play_lanes));
+      if (busy) return refused();
+      spy.play_lanes = ((spy.play_lanes & ~uint64_t{0xFFFFFFFFu}) | merge(static_cast<uint32_t>(spy.play_lanes))) & lanes;
+      return written();
+
+    case DCT_REG_PLAY_LANES_HI: {
+      if (!write) return value(static_cast<uint32_t>(spy.play_lanes >> 32));
+      if (busy) return refused();
+      uint64_t high = merge(static_cast<uint32_t>(spy.play_lanes >> 32));
+      spy.play_lanes = ((spy.play_lanes & 0xFFFFFFFFu) | (high << 32)) & lanes;
+      return written();
+    }
+
+    case DCT_REG_SPY_ADDR: {
+      if (!write) return value(spy.addr);
+      uint32_t next = merge(spy.addr) & kAddrFields;
+      int next_lane = addr_lane(next);
+      if (addr_word(next) >= kSpyWords || next_lane >= (addr_ring(next) ? 2 : lanes_count_)) return refused();
+      spy.addr = next;
+      return written();
+    }
+
+    case DCT_REG_SPY_DATA_LO:
+    case DCT_REG_SPY_DATA_HI:
+    case DCT_REG_SPY_DATA_VALID:
+    case DCT_REG_SPY_TAG:
+      break;
+
+    default:
+      return refused();
+  }
+
+  // ring window, tags and W
+  if (busy) return refused();
+  if (addr == DCT_REG_SPY_TAG) {
+    if (!write) return value(spy.ring.tags[entry] & 0xFFFu);
+    spy.ring.tags[entry] = merge(spy.ring.tags[entry]) & 0xFFFu;
+    return written();
+  }
+  if (!write) {
+    if (addr == DCT_REG_SPY_DATA_LO) {
+      if (ring == 0) {
+        int index = SpyRing::in_index(entry, word, lane);
+        bool known = spy.ring.in_known[index];
+        spy.window = spy.ring.in_data[index];
+        spy.window_mask = known ? ~uint64_t{0} : 0;
+        spy.window_valid = spy.ring.in_valid[index];
+        spy.window_valid_known = known;
+      } else {
+        int index = SpyRing::out_index(entry, word, lane);
+        spy.window = spy.ring.out_data[index];
+        spy.window_mask = spy.ring.out_mask[index];
+        spy.window_valid = false;
+        spy.window_valid_known = true;
+      }
+      return value(static_cast<uint32_t>(spy.window), static_cast<uint32_t>(spy.window_mask));
+    }
+    if (addr == DCT_REG_SPY_DATA_HI) {
+      ApbResult result = value(static_cast<uint32_t>(spy.window >> 32), static_cast<uint32_t>(spy.window_mask >> 32));
+      advance();
+      return result;
+    }
+    return value(spy.window_valid ? 1u : 0u, spy.window_valid_known ? 0xFFFFFFFFu : 0xFFFFFFFEu);
+  }
+
+  if (addr == DCT_REG_SPY_DATA_LO) {
+    uint32_t low = merge(static_cast<uint32_t>(spy.window));
+    spy.window = (spy.window & ~uint64_t{0xFFFFFFFFu}) | low;
+    spy.window_mask |= strobed;
+    return written();
+  }
+  if (addr == DCT_REG_SPY_DATA_VALID) {
+    if (strb & 1u) {
+      spy.window_valid = data & 1u;
+      spy.window_valid_known = true;
+    }
+    return written();
+  }
+  if (ring == 1) return refused();
+  uint32_t high = merge(static_cast<uint32_t>(spy.window >> 32));
+  spy.window = (spy.window & 0xFFFFFFFFu) | (static_cast<uint64_t>(high) << 32);
+  spy.window_mask |= static_cast<uint64_t>(strobed) << 32;
+  int index = SpyRing::in_index(entry, word, lane);
+  spy.ring.in_data[index] = spy.window;
+  spy.ring.in_valid[index] = spy.window_valid;
+  spy.ring.in_known[index] = spy.window_mask == ~uint64_t{0} && spy.window_valid_known;
+  advance();
+  return written();
+}
+
+// The response of a spy window transfer, computed in its cycle A + 1
+ApbResult DctModel::spy_response(uint16_t addr, bool write) {
+  if (!spy_en_) return refused();
+  if (spy_result_ready_) {
+    spy_result_ready_ = false;
+    return spy_result_;
+  }
+  if (spy_problem_.empty()) spy_problem_ = "spy window transfer completed without its request";
+  ApbResult unknown;
+  unknown.slverr_known = false;
+  unknown.rdata_mask = 0;
+  (void)addr;
+  (void)write;
+  return unknown;
+}
+
+}  // namespace dct
