@@ -275,10 +275,12 @@ write, the crossing after an injected bad frame, or the window around an
 upset or a failed commit), and the newest entry must be the trigger entry plus
 the post-trigger count.
 
-At CORE 8 every word of every captured entry of both rings is read back. In
-the full build a whole input ring takes about half a million cycles through
-the window, so the full-build tests read the oldest, trigger and newest entry
-and three random entries of the input ring, and every entry of the output ring.
+A whole input ring takes about 200,000 cycles through the window at CORE 8
+(about three minutes of simulation) and half a million in the full build. At
+CORE 8 the capture with count 63 of each capture test (and the single capture
+of ``top_spy_capture_mem_ue``) is read back word by word in full. Every other
+capture reads the oldest, trigger and newest entry and three random entries of
+the input ring, and every entry of the output ring.
 
 The model does not time uncorrectable reads or the end of a checksum walk. The
 tests of those triggers report the cycles in which the event must fall, the

@@ -212,12 +212,13 @@ void read_back(Bench& bench, const Expected& expected, const std::vector<int>& e
   if (wrong) bench.error("ring words differ from the testbench's record: " + std::to_string(wrong));
 }
 
-// The entries read back: all of them at CORE 8, a sample with the oldest,
-// trigger and newest entries in the full build, where a whole input ring takes
-// about half a million cycles
-std::vector<int> entries_to_read(Bench& bench, const Position& position) {
+// A whole input ring takes about 200,000 cycles through the window at CORE 8
+// and half a million in the full build. The capture with the largest count of
+// each test is read in full at CORE 8; the others read the oldest, trigger and
+// newest entry and three random ones, and every entry of the output ring.
+std::vector<int> entries_to_read(Bench& bench, const Position& position, bool every_word) {
   std::vector<int> entries;
-  if (bench.core() == 8) {
+  if (every_word && bench.core() == 8) {
     for (int i = 0; i < position.filled; ++i) entries.push_back((position.oldest + i) % kEntries);
     return entries;
   }
@@ -232,7 +233,7 @@ std::vector<int> entries_to_read(Bench& bench, const Position& position) {
 // crossing against the testbench's own timing, then read the rings back.
 // The trigger crossing lies in [first, last]; where that is more than one
 // crossing, the tag picks it.
-Expected finish_capture(Bench& bench, int post, int64_t first, int64_t last, bool read_all = false) {
+Expected finish_capture(Bench& bench, int post, int64_t first, int64_t last, bool every_word = false) {
   wait_status(bench, DCT_SPY_STATUS_FROZEN | DCT_SPY_STATUS_BUSY, DCT_SPY_STATUS_FROZEN, 9 * (post + 20) + 400,
               "the spy to freeze");
   uint32_t status = spy_status(bench);
@@ -260,14 +261,9 @@ Expected finish_capture(Bench& bench, int post, int64_t first, int64_t last, boo
              ", " + std::to_string(position.filled) + " entries");
 
   Expected expected = snapshot(bench, position, trigger + post);
-  std::vector<int> entries = entries_to_read(bench, position);
-  if (read_all) {
-    entries.clear();
-    for (int i = 0; i < position.filled; ++i) entries.push_back((position.oldest + i) % kEntries);
-  }
+  std::vector<int> entries = entries_to_read(bench, position, every_word);
   read_back(bench, expected, entries, true);
-  if (bench.core() != 8 && !read_all) {
-    // the whole output ring in the full build as well
+  if (static_cast<int>(entries.size()) < position.filled) {
     std::vector<int> all;
     for (int i = 0; i < position.filled; ++i) all.push_back((position.oldest + i) % kEntries);
     read_back(bench, expected, all, false);
@@ -295,7 +291,7 @@ void test_capture_register(Bench& bench) {
     expect_write(bench, DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER, false, "TRIGGER");
     int64_t trigger = crossing_at(bench, start + 2);
     expect_write(bench, DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER, true, "second TRIGGER");
-    finish_capture(bench, post, trigger, trigger);
+    finish_capture(bench, post, trigger, trigger, post == 63);
     expect_write(bench, DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER, true, "TRIGGER while frozen");
     expect_write(bench, DCT_REG_SPY_CTRL, DCT_SPY_CTRL_STOP, true, "STOP while idle");
   }
@@ -324,7 +320,7 @@ void test_capture_lane(Bench& bench) {
   int64_t bad = crossing_now(bench) + pick(bench.rng(), 10, 30);
   int lane = pick(bench.rng(), 0, lanes - 1);
   for (int64_t k = bad; k < bad + 3; ++k) driver.inject(lane, static_cast<uint64_t>(k), LaneError::kGarbage);
-  Expected expected = finish_capture(bench, 63, bad + 3, bad + 3);
+  finish_capture(bench, 63, bad + 3, bad + 3, true);
   bench.run_crossings(2 * kOrbit);
 }
 
@@ -347,7 +343,7 @@ void test_capture_mem_ue(Bench& bench) {
   uint64_t edge = bench.model().now();
   uint64_t first = bench.cycle();
   bench.model().spy_event(dct::SpySource::kMemUe, edge + 1, edge + 9 * 3 + 6);
-  finish_capture(bench, post, crossing_at(bench, first), crossing_at(bench, first + 9 * 3 + 6) + 1);
+  finish_capture(bench, post, crossing_at(bench, first), crossing_at(bench, first + 9 * 3 + 6) + 1, true);
 }
 
 // Failed commits: MISMATCH, then PAST
@@ -387,7 +383,7 @@ void test_capture_commit(Bench& bench) {
     uint32_t want = round == 0 ? DCT_RESULT_MISMATCH : DCT_RESULT_PAST;
     if (result != want) bench.error("commit result " + std::to_string(result) + ", expected " + std::to_string(want));
     bench.model().spy_event(dct::SpySource::kCommitFail, before > 3 ? before - 3 : 0, after);
-    finish_capture(bench, post, crossing_at(bench, first_cycle - 4), crossing_at(bench, bench.cycle()) + 1);
+    finish_capture(bench, post, crossing_at(bench, first_cycle - 4), crossing_at(bench, bench.cycle()) + 1, post == 63);
   }
   bench.run_crossings(10);
 }
