@@ -266,7 +266,8 @@ class DctModel {
   void spy_capture_start(SpyState& spy, uint64_t r_cycle, uint32_t bcn);
   void spy_dedupe();
   void spy_finalize(SpyState& spy, int words);
-  void spy_end_capture(SpyState& spy, uint64_t freeze_at);
+  void spy_end_capture(SpyState& spy, uint64_t freeze_at, uint64_t armed_clear);
+  void spy_decide(SpyState& spy);
   void spy_end_play(SpyState& spy, uint64_t at, uint32_t result);
   bool spy_busy(const SpyState& spy, uint64_t t) const;
   ApbResult spy_access(SpyState& spy, uint16_t addr, bool write, uint32_t data, uint8_t strb, uint64_t t);

@@ -99,7 +99,7 @@ void DctModel::spy_request(uint16_t addr, bool write, uint32_t data, uint8_t str
 }
 
 bool DctModel::spy_busy(const SpyState& spy, uint64_t t) const {
-  return spy.capture_busy || spy.waiting || spy.playing || t < spy.busy_until;
+  return spy.capture_busy || spy.waiting || spy.playing || spy.starting || t < spy.busy_until;
 }
 
 bool DctModel::spy_trigger_open(const SpyState& spy, SpySource source) const {
@@ -152,6 +152,11 @@ void DctModel::spy_cycle() {
     spy_dedupe();
   }
 
+  // playback decision for the next crossing, in its cycle R - 2
+  if (locked_ && lock_r_ + 9 * next_crossing_ == t + 2) {
+    for (SpyState& spy : spy_) spy_decide(spy);
+  }
+
   // APB access in its cycle A + 1
   if (spy_request_) {
     spy_request_ = false;
@@ -192,6 +197,12 @@ void DctModel::spy_tick(SpyState& spy) {
     spy.freeze_pending = false;
     spy.frozen = true;
     spy.capture_busy = false;
+  }
+  if (spy.starting && t >= spy.start_at) {
+    spy.starting = false;
+    spy.waiting = false;
+    spy.playing = true;
+    spy.pass_index = 0;
   }
   if (spy.end_pending && t >= spy.end_at) {
     spy.end_pending = false;
@@ -240,8 +251,7 @@ void DctModel::spy_trigger(SpyState& spy, uint64_t cycle) {
     spy.trigger_entry = spy.current.entry;
     spy.after_trigger = 0;
     if (post_count(spy) == 0) spy.current.last = true;
-    fuzz(spy, 0, kTriggered, cycle, cycle + 10);
-    fuzz(spy, 1, 0x3F0000u, cycle, cycle + 10);
+    spy.trigger_shown = cycle + 2;
   } else {
     spy.trigger_pending = true;
   }
@@ -269,8 +279,7 @@ void DctModel::spy_capture_start(SpyState& spy, uint64_t r_cycle, uint32_t bcn) 
     spy.trigger_entry = crossing.entry;
     spy.after_trigger = 0;
     if (post_count(spy) == 0) crossing.last = true;
-    fuzz(spy, 0, kTriggered, r_cycle, r_cycle + 10);
-    fuzz(spy, 1, 0x3F0000u, r_cycle, r_cycle + 10);
+    spy.trigger_shown = r_cycle + 2;
   } else if (spy.triggered) {
     if (++spy.after_trigger == post_count(spy)) crossing.last = true;
   }
@@ -290,22 +299,20 @@ void DctModel::spy_finalize(SpyState& spy, int words) {
     }
   }
   crossing.active = false;
-  fuzz(spy, 1, 0x7F003F3Fu, now_, now_);
   spy.have_last = true;
   spy.last_r = crossing.r;
   spy.output_writes.push_back({crossing.entry, crossing.r});
-  if (crossing.last) spy_end_capture(spy, crossing.r + kFreeze);
+  if (crossing.last) spy_end_capture(spy, crossing.r + kFreeze, crossing.r + 10);
 }
 
-void DctModel::spy_end_capture(SpyState& spy, uint64_t freeze_at) {
-  uint64_t t = now_;
+void DctModel::spy_end_capture(SpyState& spy, uint64_t freeze_at, uint64_t armed_clear) {
   spy.armed = false;
   spy.stopping = false;
   spy.trigger_pending = false;
-  spy.capture_end = t;
+  spy.capture_end = now_;
   spy.freeze_pending = true;
   spy.freeze_at = freeze_at;
-  fuzz(spy, 0, kArmed, t, t + 1);
+  spy.armed_shown = armed_clear;
 }
 
 void DctModel::spy_end_play(SpyState& spy, uint64_t at, uint32_t result) {
@@ -324,17 +331,6 @@ void DctModel::spy_crossing_start(Crossing& crossing, uint64_t r_cycle) {
   for (size_t s = 0; s < spy_.size(); ++s) {
     SpyState& spy = spy_[s];
     int first = play_first(spy);
-    if (spy.waiting && !spy.playing && !spy.end_pending && r_cycle >= spy.play_from) {
-      if (spy.ring.tags[first] >= orbit_len_) {
-        spy_end_play(spy, r_cycle, DCT_PLAY_RESULT_NO_BCN);
-        fuzz(spy, 0, kWaiting | kBusy | kResult, r_cycle - 3, r_cycle + 9);
-      } else if (spy.ring.tags[first] == crossing.bcn) {
-        spy.waiting = false;
-        spy.playing = true;
-        spy.pass_index = 0;
-        fuzz(spy, 0, kWaiting | kPlaying, r_cycle - 3, r_cycle + 1);
-      }
-    }
     if (!spy.playing || spy.end_pending) continue;
 
     int entry = (first + spy.pass_index) % kSpyEntries;
@@ -356,6 +352,20 @@ void DctModel::spy_crossing_start(Crossing& crossing, uint64_t r_cycle) {
     } else {
       spy_end_play(spy, r_cycle + 8, spy.last_pass ? DCT_PLAY_RESULT_STOPPED : DCT_PLAY_RESULT_DONE);
     }
+  }
+}
+
+// The decision for the crossing two cycles ahead, shown from the next cycle
+void DctModel::spy_decide(SpyState& spy) {
+  uint64_t t = now_;
+  if (!spy.waiting || spy.starting || spy.end_pending || t + 2 < spy.play_from) return;
+  uint32_t bcn = bcn_ + 1 >= orbit_len_ ? 0 : bcn_ + 1;
+  uint32_t tag = spy.ring.tags[play_first(spy)];
+  if (tag >= orbit_len_) {
+    spy_end_play(spy, t + 1, DCT_PLAY_RESULT_NO_BCN);
+  } else if (tag == bcn) {
+    spy.starting = true;
+    spy.start_at = t + 1;
   }
 }
 
@@ -385,13 +395,23 @@ void DctModel::spy_resync(uint64_t edge) {
         }
         crossing.active = false;
       } else {
+        bool last = crossing.last;
         spy_finalize(spy, static_cast<int>(edge - crossing.r));
+        if (last) spy.armed_shown = edge + 2;
       }
     }
-    bool running = spy.waiting || spy.playing || (spy.end_pending && spy.end_at > edge);
+    bool running = spy.waiting || spy.playing || spy.starting || (spy.end_pending && spy.end_at > edge);
     if (running) {
+      // the crossing whose word 0 came with the RESYNC access is not the last played one
+      if (spy.played_any && spy.played_r >= edge) {
+        if (spy.pass_index > 1) {
+          spy.played_r -= 9;
+        } else {
+          spy.played_any = false;
+        }
+      }
+      spy.starting = false;
       spy_end_play(spy, edge + 2, DCT_PLAY_RESULT_RESYNC);
-      if (spy.played_any) fuzz(spy, 0, kBusy, edge + 2, spy.played_r + kFreeze);
     }
   }
 }
@@ -430,6 +450,7 @@ void DctModel::spy_event(SpySource source, uint64_t first, uint64_t last) {
         fired.triggered = true;
         fired.trigger_pending = false;
         fired.trigger_entry = spy.log[found].second;
+        fired.trigger_shown = std::max(c, spy.log[found].first) + 2;
         fired.after_trigger = static_cast<int>(spy.log.size() - 1 - found);
         int n = post_count(spy);
         if (fired.after_trigger > n || (fired.after_trigger == n && !fired.current.active)) {
@@ -466,8 +487,8 @@ bool DctModel::spy_resolve_trigger(int entry) {
 
 uint32_t DctModel::spy_status(const SpyState& spy, uint64_t t, uint32_t& mask) const {
   uint32_t status = 0;
-  if (spy.armed) status |= kArmed;
-  if (spy.triggered) status |= kTriggered;
+  if (spy.armed || t < spy.armed_shown) status |= kArmed;
+  if (spy.triggered && t >= spy.trigger_shown) status |= kTriggered;
   if (spy.frozen) status |= DCT_SPY_STATUS_FROZEN;
   if (spy.waiting) status |= kWaiting;
   if (spy.playing) status |= kPlaying;
@@ -489,12 +510,11 @@ uint32_t DctModel::spy_position(const SpyState& spy, uint64_t t, uint32_t& mask)
     if (spy.triggered) position |= static_cast<uint32_t>(spy.trigger_entry) << 16;
     return position;
   };
-  uint32_t position = pack(spy.next, spy.filled);
+  // NEXT and FILLED show the captured crossing from R + 2
+  bool early = spy.current.active && t < spy.current.r + 2;
+  uint32_t position = early ? pack(spy.current.next_before, spy.current.filled_before) : pack(spy.next, spy.filled);
   mask = 0xFFFFFFFFu;
-  if (!spy.triggered) mask &= ~0x3F0000u;
-
-  // NEXT and FILLED may advance anywhere within the crossing being captured
-  if (spy.current.active) mask &= ~(position ^ pack(spy.current.next_before, spy.current.filled_before));
+  if (!spy.triggered || t < spy.trigger_shown) mask &= ~0x3F0000u;
   for (const SpyFuzz& entry : spy.fuzz) {
     if (entry.reg == 1 && entry.from <= t && t <= entry.to) mask &= ~entry.bits;
   }
@@ -504,7 +524,7 @@ uint32_t DctModel::spy_position(const SpyState& spy, uint64_t t, uint32_t& mask)
 ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
   if (command & (command - 1)) return refused();
   bool busy = spy_busy(spy, t);
-  bool playback = spy.waiting || spy.playing;
+  bool playback = spy.waiting || spy.playing || spy.starting;
   switch (command) {
     case 0:
       return written();
@@ -536,6 +556,7 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
       if (busy || !locked_ || spy.ring.tags[play_first(spy)] >= orbit_len_) return refused();
       spy.waiting = true;
       spy.playing = false;
+      spy.starting = false;
       spy.last_pass = false;
       spy.play_from = t + 3;
       spy.pass_index = 0;
@@ -550,23 +571,14 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
           spy.current.last = true;
         } else {
           uint64_t freeze_at = spy.have_last ? std::max(t + 1, spy.last_r + kFreeze) : t + 1;
-          spy_end_capture(spy, freeze_at);
+          spy_end_capture(spy, freeze_at, t + 1);
         }
       }
       if (playback) {
-        if (spy.playing) {
+        if (spy.playing || spy.starting) {
           spy.last_pass = true;
         } else {
-          // a pass decided for a crossing up to two cycles ahead still plays
-          uint64_t r_next = lock_r_ + 9 * next_crossing_;
-          uint32_t bcn_next = bcn_ + 1 >= orbit_len_ ? 0 : bcn_ + 1;
-          bool starts = locked_ && r_next <= t + 2 && r_next >= spy.play_from &&
-                        spy.ring.tags[play_first(spy)] == bcn_next;
-          if (starts) {
-            spy.last_pass = true;
-          } else {
-            spy_end_play(spy, t + 1, DCT_PLAY_RESULT_STOPPED);
-          }
+          spy_end_play(spy, t + 1, DCT_PLAY_RESULT_STOPPED);
         }
       }
       return written();

@@ -77,6 +77,8 @@ struct SpyState {
   int trigger_entry = 0;
   int after_trigger = 0;  // crossings captured after T
   uint64_t trigger_cycle = 0;
+  uint64_t trigger_shown = 0;  // TRIGGERED reads 1 from this cycle
+  uint64_t armed_shown = 0;    // ARMED still reads 1 before this cycle
   uint64_t arm_cycle = 0;
   uint64_t capture_end = 0;  // cycle capture stopped, while not armed
   std::vector<std::pair<uint64_t, int>> log;  // alignment cycle and entry of each captured crossing
@@ -88,6 +90,8 @@ struct SpyState {
   // playback
   bool waiting = false;
   bool playing = false;
+  bool starting = false;  // a pass was decided and shows from start_at
+  uint64_t start_at = 0;
   bool last_pass = false;
   uint64_t play_from = 0;
   int pass_index = 0;
