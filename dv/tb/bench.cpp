@@ -149,8 +149,9 @@ void Bench::step() {
                     expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
       error(text);
     }
-    // five wait states in the spy window, one where it is not mapped
-    if (spy_window(apb_addr_) && !first_access_ && apb_seen_.cycles != (model_.spy_built() ? 6u : 2u))
+    // five wait states at a word address in the spy window, one where it is not mapped or misaligned
+    bool spy_waits = model_.spy_built() && !(apb_addr_ & 3u);
+    if (spy_window(apb_addr_) && !first_access_ && apb_seen_.cycles != (spy_waits ? 6u : 2u))
       error("spy window access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
             " wait states");
     // A register access takes exactly one wait state
