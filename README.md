@@ -150,7 +150,8 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
-| Spy and playback have no model-based tests yet | the reference model of the spy and its top-level tests are written separately from the specification; only `top_spy_smoke` (CORE 8) runs today |
+| `top_spy_reset` fails | after a reset in mid-playback the link checker's BCN-sequence assertion fires around the relock (CORE 8, seed 80) |
+| The spy tests have not run in the full and lite builds | the full and lite testbench builds did not finish before this landing; the CORE 8 runs are listed in `doc/test_plan.rst` |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
