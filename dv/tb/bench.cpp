@@ -20,6 +20,10 @@ namespace {
 constexpr uint64_t kApbLimit = 20000;
 constexpr int kReportLimit = 6;
 constexpr int kLatency = 72;
+constexpr size_t kDrivenHistory = 9 * 256;
+constexpr size_t kSeenHistory = 256;
+
+bool spy_window(uint16_t addr) { return addr >= DCT_REG_SPY_CTRL && addr < DCT_REG_SPY_CTRL + 0x200u; }
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -34,7 +38,7 @@ Bench::Bench(const Options& options, int argc, char** argv)
       context_(new VerilatedContext),
       core_(TB_CORE),
       egm_(TB_EGM_EN != 0),
-      model_(TB_CORE, TB_EGM_EN != 0),
+      model_(TB_CORE, TB_EGM_EN != 0, TB_SPY_EN != 0),
       lanes_(TB_CORE),
       rng_(options.seed * 0x9E3779B97F4A7C15ull + 1) {
   context_->commandArgs(argc, argv);
@@ -105,6 +109,8 @@ void Bench::note(const std::string& message) {
 void Bench::step() {
   // lanes
   dct::LaneInputs inputs = lanes_.drive(cycle_);
+  driven_.emplace_back(cycle_, inputs);
+  while (driven_.size() > kDrivenHistory) driven_.pop_front();
   uint64_t all = lanes_.lanes() == 64 ? ~uint64_t{0} : (uint64_t{1} << lanes_.lanes()) - 1;
   top_->lane_valid = inputs.valid & all;
   for (int l = 0; l < lanes_.lanes(); ++l) {
@@ -123,6 +129,10 @@ void Bench::step() {
 
   top_->clk = 0;
   top_->eval();
+
+  // The spy acts on a transfer in its cycle A + 1, so the model hears of it then
+  if (apb_state_ == ApbState::kAccess && cycle_ == apb_start_ + 2 && spy_window(apb_addr_) && model_.spy_built())
+    model_.spy_request(apb_addr_, apb_write_, apb_data_, apb_write_ ? apb_strb_ : 0);
 
   // model first, then the APB completion of this edge
   model_.cycle(inputs);
@@ -147,10 +157,16 @@ void Bench::step() {
                     expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
       error(text);
     }
+    // five wait states at a word address in the spy window, one where it is not mapped or misaligned
+    bool spy_waits = model_.spy_built() && !(apb_addr_ & 3u);
+    if (spy_window(apb_addr_) && !first_access_ && apb_seen_.cycles != (spy_waits ? 6u : 2u))
+      error("spy window access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
+            " wait states");
     // A register access takes exactly one wait state, the monitor window four
     bool monitor = !(apb_addr_ & 3u) && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u;
     uint64_t wanted = monitor ? 5 : 2;
-    if ((check_register_timing_ || monitor) && apb_addr_ < DCT_WIN_CAL_A && apb_seen_.cycles != wanted && !first_access_)
+    if ((check_register_timing_ || monitor) && apb_addr_ < DCT_WIN_CAL_A && !spy_window(apb_addr_) &&
+        apb_seen_.cycles != wanted && !first_access_)
       error("register access at 0x" + hex(apb_addr_).substr(12) + " took " + std::to_string(apb_seen_.cycles - 1) +
             " wait states");
     first_access_ = false;
@@ -461,6 +477,8 @@ void Bench::check_frame() {
     frames.pop_front();
   }
   latency_check(collect_start_, seen.lane0[0]);
+  seen_frames_.push_back({collect_start_, seen});
+  while (seen_frames_.size() > kSeenHistory) seen_frames_.pop_front();
   last_lane_bad_ = seen.lane1[1] & 0xFFFFFFFFFull;
   if (seen.lane0[0] & 1u) ++seen_configured_;
   if (seen.lane0[0] & 2u) ++seen_mem_ue_;
@@ -521,6 +539,11 @@ void Bench::latency_check(uint64_t start, uint64_t header) {
   latency_min_ = std::min(latency_min_, best);
   latency_max_ = std::max(latency_max_, best);
   if (best != kLatency) error("latency " + std::to_string(best) + " cycles for BCN " + std::to_string(bcn));
+}
+
+const dct::LaneInputs* Bench::driven(uint64_t cycle) const {
+  if (driven_.empty() || cycle < driven_.front().first || cycle > driven_.back().first) return nullptr;
+  return &driven_[cycle - driven_.front().first].second;
 }
 
 // Configuration
@@ -635,6 +658,7 @@ int Bench::finish() {
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);
   if (compared_ == 0) error("no output frame was compared");
+  if (!model_.spy_problem().empty()) error("model: " + model_.spy_problem());
   if (!model_.frames().empty()) {
     uint64_t now = cycle_ - model_base_;
     for (const auto& frame : model_.frames()) {
