@@ -66,6 +66,10 @@ Bench::Bench(const Options& options, int argc, char** argv)
     if (!dump_) error("cannot open the dump file " + options.dump);
     else std::fprintf(dump_, "core %d egm %d\n", core_, egm_ ? 1 : 0);
   }
+  if (!options.trace.empty()) {
+    trace_ = std::fopen(options.trace.c_str(), "w");
+    if (!trace_) error("cannot open the trace file " + options.trace);
+  }
 }
 
 // The lane frame example of the specification
@@ -83,6 +87,7 @@ void Bench::check_lane_driver() {
 
 Bench::~Bench() {
   if (dump_) std::fclose(dump_);
+  if (trace_) std::fclose(trace_);
   top_->final();
 }
 
@@ -147,6 +152,7 @@ void Bench::step() {
     apb_state_ = ApbState::kDone;
   }
   sample_outputs();
+  if (trace_) write_trace();
 
   top_->clk = 1;
   context_->timeInc(1);
@@ -171,6 +177,19 @@ void Bench::step() {
     std::fflush(stdout);
     std::exit(1);
   }
+}
+
+// One line a cycle, in hex, as the ports stand just before the rising edge:
+// rst_n, lane_valid, lane_data, psel, penable, pwrite, paddr, pwdata, pstrb,
+// pprot, then out_valid, out_data, pready, prdata, pslverr and irq
+void Bench::write_trace() {
+  int lanes = lanes_.lanes();
+  std::fprintf(trace_, "%x %" PRIx64 " ", top_->rst_n, uint64_t(top_->lane_valid));
+  for (int word = 2 * lanes - 1; word >= 0; --word) std::fprintf(trace_, "%08x", top_->lane_data[word]);
+  std::fprintf(trace_, " %x %x %x %x %x %x %x %x ", top_->psel, top_->penable, top_->pwrite, top_->paddr,
+               top_->pwdata, top_->pstrb, top_->pprot, top_->out_valid);
+  for (int word = 3; word >= 0; --word) std::fprintf(trace_, "%08x", top_->out_data[word]);
+  std::fprintf(trace_, " %x %x %x %x\n", top_->pready, top_->prdata, top_->pslverr, top_->irq);
 }
 
 void Bench::run(uint64_t cycles) {

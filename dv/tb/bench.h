@@ -24,6 +24,7 @@ struct Options {
   uint64_t seed = 1;
   int crossings = 0;  // 0 picks the test's own count
   std::string dump;
+  std::string trace;  // port values of every cycle, for the netlist test
   uint64_t max_cycles = 400000;
   int phase0 = -1;  // distance from word 8 to phase 0, measured when not given
   bool verbose = false;
@@ -114,6 +115,7 @@ class Bench {
 
  private:
   void sample_outputs();
+  void write_trace();
   void check_frame();
   void latency_check(uint64_t start, uint64_t header);
   void track_lock();
@@ -133,6 +135,7 @@ class Bench {
   int errors_ = 0;
   std::map<std::string, int> error_kinds_;
   FILE* dump_ = nullptr;
+  FILE* trace_ = nullptr;
 
   // APB state
   enum class ApbState { kIdle, kSetup, kAccess, kDone };

@@ -24,6 +24,7 @@ int main(int argc, char** argv) {
     else if (const char* text = value("seed")) options.seed = std::strtoull(text, nullptr, 0);
     else if (const char* text = value("crossings")) options.crossings = std::atoi(text);
     else if (const char* text = value("dump")) options.dump = text;
+    else if (const char* text = value("trace")) options.trace = text;
     else if (const char* text = value("max_cycles")) options.max_cycles = std::strtoull(text, nullptr, 0);
     else if (const char* text = value("phase0")) options.phase0 = std::atoi(text);
     else if (arg == "+verbose") options.verbose = true;

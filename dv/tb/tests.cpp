@@ -72,6 +72,42 @@ void test_smoke(Bench& bench) {
   bench.run_crossings(crossings(bench, 150));
 }
 
+// Short run for the synthesized netlist: a few table rows written over APB and
+// none through the backdoor, because the trace of this run is replayed on a
+// netlist whose SRAM models have no backdoor. Every other row stays at the
+// zero codeword left by the bank clear.
+void test_netlist(Bench& bench) {
+  constexpr int kCalRows = 16;
+  constexpr int kJetRows = 8;
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  bring_up(bench, kOrbit, [&](int) { return pick(rng, 0, 4); });
+  bench.run_crossings(4);
+
+  Config config = unity_config(core);
+  std::fill(config.cal.begin() + kCalRows, config.cal.end(), dct::Row{});
+  std::fill(config.jet.begin() + kJetRows, config.jet.end(), dct::Row{});
+  config.params.epoch = 0x5A;
+  int bank = bench.shadow_bank();
+  const std::vector<dct::Row>* tables[2] = {&config.cal, &config.jet};
+  for (int table = 0; table < 2; ++table) {
+    uint16_t window = table ? DCT_WIN_JET(bank) : DCT_WIN_CAL(bank);
+    for (int row = 0; row < (table ? kJetRows : kCalRows); ++row) {
+      for (int w = 0; w < 7; ++w) {
+        uint64_t value = (*tables[table])[row][(32 * w) / 64] >> ((32 * w) % 64);
+        uint32_t word = static_cast<uint32_t>(value) & (w == 6 ? 0x3FFFFFFFu : 0xFFFFFFFFu);
+        if (!bench.write(static_cast<uint16_t>(window + DCT_ROW_STRIDE * row + 4 * w), word))
+          bench.error("table write refused, table " + std::to_string(table) + " row " + std::to_string(row));
+      }
+    }
+  }
+  for (int w = 0; w < 9; ++w) bench.write(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w), config.params.word(w));
+  bench.dump_config(config);
+  bench.commit();
+  bench.run_crossings(crossings(bench, 12));
+}
+
 // Latency over empty, random, saturated and physics crossings under several configurations
 void test_latency(Bench& bench) {
   auto& rng = bench.rng();
@@ -906,6 +942,7 @@ void test_numpy(Bench& bench) {
 bool run_test(Bench& bench) {
   static const std::map<std::string, std::function<void(Bench&)>> tests = {
       {"top_smoke", test_smoke},
+      {"top_netlist", test_netlist},
       {"top_latency", test_latency},
       {"top_random", test_random},
       {"top_cal_extremes", test_cal_extremes},

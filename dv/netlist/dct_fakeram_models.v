@@ -1,0 +1,99 @@
+// Behavioral models of the ASAP7 fakeram macros for netlist simulation. The
+// array starts at X, and an unknown enable, write enable or address makes the
+// whole array unknown, so a read before the bank clear shows up as X.
+module dct_fakeram_model #(
+    parameter DEPTH = 64,
+    parameter WIDTH = 256,
+    parameter ADDR_WIDTH = 6
+) (
+    input                       clk,
+    input                       ce_in,
+    input                       we_in,
+    input      [ADDR_WIDTH-1:0] addr_in,
+    input      [     WIDTH-1:0] wd_in,
+    output reg [     WIDTH-1:0] rd_out
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  integer row;
+
+  always @(posedge clk) begin
+    if (ce_in === 1'bx || (ce_in && (^we_in === 1'bx || ^addr_in === 1'bx))) begin
+      for (row = 0; row < DEPTH; row = row + 1) begin
+        mem[row] <= {WIDTH{1'bx}};
+      end
+      rd_out <= {WIDTH{1'bx}};
+    end else if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
+
+module fakeram7_64x256 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  5:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
+);
+  dct_fakeram_model #(
+      .DEPTH(64),
+      .WIDTH(256),
+      .ADDR_WIDTH(6)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+endmodule
+
+module fakeram7_256x256 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
+);
+  dct_fakeram_model #(
+      .DEPTH(256),
+      .WIDTH(256),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+endmodule
+
+module fakeram_256x128 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [127:0] wd_in,
+    output [127:0] rd_out
+);
+  dct_fakeram_model #(
+      .DEPTH(256),
+      .WIDTH(128),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+endmodule

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Check the layout reports of make pnr and print the figures of every unit."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+class Missing(Exception):
+    pass
+
+
+def read_json(path, keys):
+    if not path.is_file():
+        raise Missing(f"missing {path}")
+    data = json.loads(path.read_text())
+    for key in keys:
+        if key not in data:
+            raise Missing(f"no {key} in {path}")
+    return data
+
+
+def read_corners(path):
+    """Worst paths per check and corner, and unrouted nets, from corner_report.tcl."""
+    if not path.is_file():
+        raise Missing(f"missing {path}")
+    paths = {}
+    unrouted = None
+    pattern = re.compile(r"(setup|hold) (\w+) slack (\S+) start (\S+) end (\S+) levels (\d+)$")
+    for line in path.read_text().splitlines():
+        match = pattern.match(line)
+        if match:
+            check, corner, slack, start, end, levels = match.groups()
+            paths[(check, corner)] = {"slack": float(slack), "start": start, "end": end, "levels": int(levels)}
+        elif line.startswith("unrouted_nets "):
+            unrouted = int(line.split()[1])
+        elif line.strip():
+            raise Missing(f"unparsed line in {path}: {line}")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (check, corner) not in paths:
+                raise Missing(f"no {check} path at corner {corner} in {path}")
+    if unrouted is None:
+        raise Missing(f"no unrouted net count in {path}")
+    return paths, unrouted
+
+
+def peak_memory_gb(path):
+    if not path.is_file():
+        raise Missing(f"missing {path}")
+    match = re.search(r"Maximum resident set size \(kbytes\): (\d+)", path.read_text())
+    if not match:
+        raise Missing(f"no peak memory in {path}")
+    return int(match.group(1)) / 1024 / 1024
+
+
+def check_unit(build, name, max_cells):
+    unit = build / name
+    cells_file = unit / "cells"
+    if not cells_file.is_file():
+        raise Missing(f"not synthesized ({cells_file} missing)")
+    synth_cells = int(cells_file.read_text().split()[0])
+    if synth_cells > max_cells:
+        return None, [f"{synth_cells} cells after synthesis, over {max_cells}, not laid out"]
+
+    logs = unit / "logs" / "asap7" / name / "base"
+    reports = unit / "reports" / "asap7" / name / "base"
+    finish = read_json(logs / "6_report.json",
+                       ["finish__design__instance__count__stdcell", "finish__design__instance__area"])
+    route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    paths, unrouted = read_corners(reports / "6_dct_corners.rpt")
+    figures = {
+        "cells": finish["finish__design__instance__count__stdcell"],
+        "area": finish["finish__design__instance__area"],
+        "drc": route["detailedroute__route__drc_errors"],
+        "unrouted": unrouted,
+        "paths": paths,
+        "memory": peak_memory_gb(unit / "time.log"),
+    }
+
+    failures = []
+    if figures["drc"] != 0:
+        failures.append(f"{figures['drc']} router DRC violations")
+    if unrouted != 0:
+        failures.append(f"{unrouted} unrouted nets")
+    for (check, corner), path in sorted(paths.items()):
+        if path["slack"] < 0:
+            failures.append(f"{check} slack {path['slack']:.1f} ps at {corner}: {path['start']} to "
+                            f"{path['end']}, {path['levels']} logic levels")
+    return figures, failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, required=True, help="build/pnr folder")
+    parser.add_argument("--max-cells", type=int, default=40000)
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    header = ("unit", "cells", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "unrouted",
+              "peak GB", "result")
+    print("{:<20} {:>7} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7}  {}".format(*header))
+    failed = 0
+    details = []
+    for name in args.units:
+        try:
+            figures, failures = check_unit(args.build, name, args.max_cells)
+        except (Missing, ValueError) as problem:
+            figures, failures = None, [str(problem)]
+        if figures:
+            slacks = [figures["paths"][(check, corner)]["slack"] for corner in CORNERS for check in ("setup", "hold")]
+            print("{:<20} {:>7} {:>9.0f} {:>9.1f} {:>8.1f} {:>9.1f} {:>8.1f} {:>5} {:>8} {:>7.1f}  {}".format(
+                name, figures["cells"], figures["area"], *slacks, figures["drc"], figures["unrouted"],
+                figures["memory"], "FAIL" if failures else "pass"))
+        else:
+            print(f"{name:<20} {'-':>7} {'-':>9} {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>5} {'-':>8} {'-':>7}  FAIL")
+        if failures:
+            failed += 1
+            details.extend(f"{name}: {failure}" for failure in failures)
+
+    for line in details:
+        print(line)
+    print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
