@@ -72,7 +72,7 @@ module tb_netlist;
   integer frames_nonzero;
   integer apb_done;
   integer released;
-  reg [OUT_LANES-1:0] out_valid_last;
+  integer word;
   reg [8*256-1:0] trace_name;
   reg frame_data;
 
@@ -110,7 +110,7 @@ module tb_netlist;
     apb_done = 0;
     released = 0;
     frame_data = 1'b0;
-    out_valid_last = '0;
+    word = 0;
     #10;
 
     while (!$feof(trace)) begin
@@ -153,14 +153,20 @@ module tb_netlist;
             if (pslverr !== pslverr_rtl) error("pslverr differs");
             if (!pwrite && prdata !== prdata_rtl) error("prdata differs");
           end
-          if (out_valid_rtl[0] && !out_valid_last[0]) begin
-            frames = frames + 1;
-            frame_data = 1'b0;
+          // Frames are nine words and follow each other without a gap. A
+          // frame carries data when a lane 0 word between the header and the
+          // CRC is not zero.
+          if (out_valid_rtl[0]) begin
+            if (word == 0) frame_data = 1'b0;
+            if (word > 0 && word < 8 && out_data_rtl[LANE_W-1:0] != 0) frame_data = 1'b1;
+            if (word == 8) begin
+              frames = frames + 1;
+              if (frame_data) frames_nonzero = frames_nonzero + 1;
+            end
+            word = word == 8 ? 0 : word + 1;
+          end else begin
+            word = 0;
           end
-          // a frame counts as carrying data when any word after the header does
-          if (out_valid_rtl[0] && out_valid_last[0] && out_data_rtl != 0) frame_data = 1'b1;
-          if (!out_valid_rtl[0] && out_valid_last[0] && frame_data) frames_nonzero = frames_nonzero + 1;
-          out_valid_last = out_valid_rtl;
         end
         #1 clk = 1'b1;
         #5 clk = 1'b0;
