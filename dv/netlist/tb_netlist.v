@@ -171,6 +171,7 @@ module tb_netlist;
         #1 clk = 1'b1;
         #5 clk = 1'b0;
         cycle = cycle + 1;
+        if (cycle % 500 == 0) $display("cycle %0d", cycle);
       end
     end
 

@@ -30,7 +30,7 @@ set report [open $::env(REPORTS_DIR)/6_dct_corners.rpt w]
 
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $min_max -corner $corner] 0]
+    set path [lindex [find_timing_paths -path_delay $min_max -corner $corner -sort_by_slack] 0]
     if { $path == "" } {
       puts $report "$check $corner no_path"
       continue

@@ -89,6 +89,8 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | `make model` | Murphi model of the table access protocol (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
+| `make pnr` | layout of every unit at `CORE=8` on ASAP7, then the report check (outside CI) |
+| `make netlist-test` | the synthesized `CORE=8` netlist of dct_top in Icarus against the RTL run of the same stimulus (outside CI) |
 
 ## Measured results
 
@@ -127,8 +129,59 @@ which was not synthesized again.
 | dct_cfg | 5,304 | 534 | 667 | 840 |
 | dct_top | 1,577,566 | 146,774 | 258,578 | 387 |
 
-For `make pnr` the reduced region is `CORE=8` (a 16 x 16 grid), run unit by
-unit. That target does not exist yet.
+### Layout at the reduced size
+
+Even at the reduced region size the whole design is far past 40,000 cells, so
+`make pnr` lays out every unit on its own at `CORE=8` (a 16 x 16 grid with 16
+lanes). The table memory is laid out as its CAL slice, its JET slice and the
+maintenance engine (`dct_mem_slice` with 8 and with 32 rows, and
+`dct_mem_maint`). Every unit uses the one config `syn/pnr/config.mk` and the
+one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns clock, 834 ps maximum input and
+output delays, 20 ps minimum input delay and 0 minimum output delay on every
+port, and no timing exception. A unit is one line in `syn/pnr/Makefile.inc`,
+run one at a time with `PNR_CORES=2` threads. A unit over 40,000 cells after
+synthesis is not placed and fails the check.
+
+`make pnr` ends with `syn/pnr/check_reports.py`, which reads the flow's
+reports and fails on a missing report or section, on any router DRC
+violation, on any unrouted net and on negative setup or hold slack at either
+corner. The slack is taken from the routed design with its extracted
+parasitics at the slow (WC) and the fast (BC) corner by
+`syn/pnr/corner_report.tcl`. `make pnr PNR_RUN="dct_cfg dct_out"` runs only
+the named units.
+
+| Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| dct_cfg | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | pass |
+| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,213 | | | | | | | | | not laid out yet |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | not laid out yet |
+| dct_out | 13,148 | | | | | | | | | not laid out yet |
+| dct_mem_maint | 14,289 | | | | | | | | | not laid out yet |
+| dct_srt | 37,866 | | | | | | | | | not laid out yet |
+| dct_egm | 60,111 | | | | | | | | | over 40,000 cells |
+| dct_lnk | 84,688 | | | | | | | | | over 40,000 cells |
+| dct_sum | 96,910 | | | | | | | | | over 40,000 cells |
+| dct_cal | 104,009 | | | | | | | | | over 40,000 cells |
+| dct_jet | 130,234 | | | | | | | | | over 40,000 cells |
+
+All figures are from `make pnr`. "Cells placed" leaves out fill cells, and
+area is the standard-cell area. The worst dct_cfg setup path runs from
+`paddr` through 35 cells to a banked parameter register, and the worst hold
+paths are the reset and an APB read path, both with buffers in place. The
+layout of dct_cfg took 1 h 45 min on two threads of a busy machine and peaked
+at 2.3 GB.
+
+`make netlist-test` synthesizes dct_top at `CORE=8` unit by unit with the same
+config and runs the `CORE=8` testbench test `top_netlist`, which configures a
+few table rows over APB and commits them, with `+trace` to record every port
+in every cycle. The Icarus testbench in `dv/netlist/` replays that trace on the
+netlist with the platform's RVT cell models, `empty.v` and our own fakeram
+models, starting every flop and SRAM at X. After reset is first released it
+fails on an unknown `out_valid`, `out_data`, `pready`, `pslverr` or `irq`, and
+on any difference from the RTL run in those outputs and in `prdata` of a read.
+The RTL run itself compares every frame with the reference model.
+
+NETLIST_RESULTS
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -139,7 +192,11 @@ reedsolo and galois check the codec, NumPy the sums.
 | --- | --- |
 | Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
-| `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
+| `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_out, dct_mem_maint and dct_srt are under 40,000 cells but their layouts had not finished when the table was written (dct_cfg alone took 1 h 45 min) |
+| dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
+| dct_spy and dct_mon are not in `make pnr` or the netlist test | not built yet; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
+| The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
+| The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | Coverage is not measured | the coverage target comes once every unit, spy and monitor included, runs at the top |
 | Mutants: 22 of the 30 are drawn | calibration, sorter, framer, configuration and the sums outside the CORDIC have no unit test of their own, and a mutant of them needs a top-level testbench build of 15 to 20 minutes, so their shares are not drawn yet |
 | The e/gamma sorting network is 137,000 cells | a full Batcher network on 64 inputs; a partial top-12 network would be far smaller; timing is met |
