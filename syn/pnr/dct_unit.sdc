@@ -4,10 +4,10 @@ set clk_period 2780
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port delays
-# The units talk to each other through flops, so a port gets 30% of the period
-# for the logic on the far side. The minimum input delay stands for the fast
-# clock-to-output of the sending flop, and the minimum output delay of 0 for a
-# receiving flop right behind the port.
+# Each port leaves 30% of the period to the logic in the neighbouring unit, so
+# a path straight through a unit keeps 40%. The minimum input delay stands for
+# the fast clock-to-output of a sending flop, and the minimum output delay of 0
+# for a receiving flop right behind the port.
 set io_max_delay [expr {0.3 * $clk_period}]
 set input_min_delay 20
 set output_min_delay 0
