@@ -166,8 +166,8 @@ the named units.
 
 All figures are from `make pnr`. "Cells placed" leaves out fill cells, and
 area is the standard-cell area. The worst dct_cfg setup path runs from
-`paddr` through 35 cells to a banked parameter register, and the worst hold
-paths are the reset and an APB read path, both with buffers in place. The
+`paddr` through 35 cells to a banked parameter register. The worst hold paths
+start at `rst_n` (WC) and at the response of the spy register window (BC). The
 layout of dct_cfg took 1 h 45 min on two threads of a busy machine and peaked
 at 2.3 GB.
 
