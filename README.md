@@ -183,10 +183,11 @@ The RTL run itself compares every frame with the reference model.
 
 The netlist of dct_top at `CORE=8` has about 642,000 cells (dct_mem alone
 109,609). Icarus needs 6.9 GB and 4 minutes to compile it and 2.5 GB to run
-it. The RTL run that records the 3,663-cycle trace passes (370 frames equal to
-the reference model, latency 72 on every one), but the first Icarus run of the
-trace had not finished after 40 minutes, so the netlist test has no result
-yet.
+it. The last run passed: 3,663 cycles with 246 APB transfers and 370 output
+frames (8 of them with jets or sums), every control output known from the
+release of reset on, and every compared output equal to the RTL run, which in
+turn matched the reference model on all 370 frames. The Icarus run took about
+50 minutes on a busy machine.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -199,7 +200,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_out, dct_mem_maint and dct_srt are under 40,000 cells but their layouts had not finished when the table was written (dct_cfg alone took 1 h 45 min) |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
-| `make netlist-test` has no result yet | the Icarus run of the 642,000-cell netlist had not finished after 40 minutes |
+| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
 | dct_spy and dct_mon are not in `make pnr` or the netlist test | not built yet; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
 | The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
