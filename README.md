@@ -155,7 +155,7 @@ the named units.
 | dct_cfg | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | pass |
 | dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,213 | | | | | | | | | not laid out yet |
 | dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | not laid out yet |
-| dct_out | 13,148 | | | | | | | | | not laid out yet |
+| dct_out | 13,148 | | | | | | | | | fails in clock tree synthesis: hold repair stops at the buffer limit with 2,948 buffers and -96 ps left |
 | dct_mem_maint | 14,289 | | | | | | | | | not laid out yet |
 | dct_srt | 37,866 | | | | | | | | | not laid out yet |
 | dct_egm | 60,111 | | | | | | | | | over 40,000 cells |
@@ -198,7 +198,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | --- | --- |
 | Spy and playback are not built | later work in the build order; `SPY_EN` has no effect |
 | Error counters and the interrupt are not built | later work in the build order; `irq` stays low and the units' event ports end at the top |
-| `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_out, dct_mem_maint and dct_srt are under 40,000 cells but their layouts had not finished when the table was written (dct_cfg alone took 1 h 45 min) |
+| dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
+| `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
 | dct_spy and dct_mon are not in `make pnr` or the netlist test | not built yet; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
