@@ -97,6 +97,8 @@ under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make coverage` | line, branch and cover point coverage of every top-level test, merged over the full, lite and CORE 8 builds (see Coverage below) |
 | `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
+| `make pnr` | layout of every unit at `CORE=8` on ASAP7, then the report check (outside CI) |
+| `make netlist-test` | the synthesized `CORE=8` netlist of dct_top in Icarus against the RTL run of the same stimulus (outside CI) |
 
 `JOBS` sets the compile and test jobs (default: all cores). The top-level
 testbench builds (`build/tb-full`, `build/tb-lite`, `build/tb-core8`) run
@@ -197,8 +199,65 @@ with hold +24 ps (ideal clock) and 1,281 pins over the slew or capacitance
 limits before buffering. The full design with the spy has not been
 synthesized and timed as a whole since, so the dct_top row is without it.
 
-For `make pnr` the reduced region is `CORE=8` (a 16 x 16 grid), run unit by
-unit. That target does not exist yet.
+### Layout at the reduced size
+
+Even at the reduced region size the whole design is far past 40,000 cells, so
+`make pnr` lays out every unit on its own at `CORE=8` (a 16 x 16 grid with 16
+lanes). The table memory is laid out as its CAL slice, its JET slice and the
+maintenance engine (`dct_mem_slice` with 8 and with 32 rows, and
+`dct_mem_maint`). Every unit uses the one config `syn/pnr/config.mk` and the
+one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns clock, 834 ps maximum input and
+output delays, 20 ps minimum input delay and 0 minimum output delay on every
+port, and no timing exception. A unit is one line in `syn/pnr/Makefile.inc`,
+run one at a time with `PNR_CORES=2` threads. A unit over 40,000 cells after
+synthesis is not placed and fails the check.
+
+`make pnr` ends with `syn/pnr/check_reports.py`, which reads the flow's
+reports and fails on a missing report or section, on any router DRC
+violation, on any unrouted net and on negative setup or hold slack at either
+corner. The slack is taken from the routed design with its extracted
+parasitics at the slow (WC) and the fast (BC) corner by
+`syn/pnr/corner_report.tcl`. `make pnr PNR_RUN="dct_cfg dct_out"` runs only
+the named units.
+
+| Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| dct_cfg | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | pass |
+| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,213 | | | | | | | | | not laid out yet |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | not laid out yet |
+| dct_out | 13,148 | | | | | | | | | fails in clock tree synthesis: hold repair stops at the buffer limit with 2,948 buffers and -96 ps left |
+| dct_mem_maint | 14,289 | | | | | | | | | not laid out yet |
+| dct_srt | 37,866 | | | | | | | | | not laid out yet |
+| dct_egm | 60,111 | | | | | | | | | over 40,000 cells |
+| dct_lnk | 84,688 | | | | | | | | | over 40,000 cells |
+| dct_sum | 96,910 | | | | | | | | | over 40,000 cells |
+| dct_cal | 104,009 | | | | | | | | | over 40,000 cells |
+| dct_jet | 130,234 | | | | | | | | | over 40,000 cells |
+
+All figures are from `make pnr`. "Cells placed" leaves out fill cells, and
+area is the standard-cell area. The worst dct_cfg setup path runs from
+`paddr` through 35 cells to a banked parameter register. The worst hold paths
+start at `rst_n` (WC) and at the response of the spy register window (BC). The
+layout of dct_cfg took 1 h 45 min on two threads of a busy machine and peaked
+at 2.3 GB.
+
+`make netlist-test` synthesizes dct_top at `CORE=8` unit by unit with the same
+config and runs the `CORE=8` testbench test `top_netlist`, which configures a
+few table rows over APB and commits them, with `+trace` to record every port
+in every cycle. The Icarus testbench in `dv/netlist/` replays that trace on the
+netlist with the platform's RVT cell models, `empty.v` and our own fakeram
+models, starting every flop and SRAM at X. After reset is first released it
+fails on an unknown `out_valid`, `out_data`, `pready`, `pslverr` or `irq`, and
+on any difference from the RTL run in those outputs and in `prdata` of a read.
+The RTL run itself compares every frame with the reference model.
+
+The netlist of dct_top at `CORE=8` has about 642,000 cells (dct_mem alone
+109,609). Icarus needs 6.9 GB and 4 minutes to compile it and 2.5 GB to run
+it. The last run passed: 3,663 cycles with 246 APB transfers and 370 output
+frames (8 of them with jets or sums), every control output known from the
+release of reset on, and every compared output equal to the RTL run, which in
+turn matched the reference model on all 370 frames. The Icarus run took about
+50 minutes on a busy machine.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -211,12 +270,15 @@ reedsolo and galois check the codec, NumPy the sums.
 | The spy tests have not run in the full and lite builds | the full and lite testbench builds did not finish before this landing; the CORE 8 runs are listed in `doc/test_plan.rst` |
 | Monitor tests not run in the lite build | the lite testbench was not rebuilt with the monitor before this landing; the monitor tests ran at CORE 8 and, for the runs listed in the test plan, in the full build |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
-| `make pnr` does not exist, so no layout, hold or routed timing | later work; only pre-placement timing from `make synth` |
-| Mutants: 25 of the 30 are drawn | the sorter (1 row), spy (2) and monitor (2) draw their shares when those units land; the framer gets no row, for the reason in `dv/mutants/README.rst` |
-| `make elab` fails on both builds | the `rdata` fields of the monitor and spy window responses in `dct_top` are never assigned, so Yosys finds six connections carrying x |
-| `top_apb_timing` fails | a register access at 0x0300 (the monitor window) takes 3 wait states where the test expects one; seen on the full and the CORE 8 build since the monitor and spy windows were added |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
+| dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
+| `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
+| dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
+| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
+| dct_spy and dct_mon are not in `make pnr` or the netlist test | they landed after the layout runs of this release candidate; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
+| The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
+| The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
 | CI takes more than half an hour on two cores | the top-level tests, the mutant builds and the three testbench builds dominate (see Run times) |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
