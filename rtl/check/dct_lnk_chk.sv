@@ -101,24 +101,39 @@ module dct_lnk_chk
   logic               last_valid_q;
   logic [  BCN_W-1:0] last_bcn_q;
   logic [ORBIT_W-1:0] last_orbit_q;
+  logic [  BCN_W-1:0] count_orbit_len_q;
+  logic [  BCN_W-1:0] last_orbit_len_q;
   logic [    BCN_W:0] last_bcn_plus_one;
   logic [  BCN_W-1:0] expected_bcn;
   logic [ORBIT_W-1:0] expected_orbit;
 
+  // A crossing's BCN is counted when word 8 of the crossing before it is in the
+  // alignment register, because its own frame checks use it from its word 0 on. The
+  // wrap follows ORBIT_LEN of that cycle, not of its phase 0 nine cycles later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid_q <= 1'b0;
-      last_bcn_q   <= '0;
-      last_orbit_q <= '0;
+      count_orbit_len_q <= '0;
+    end else if (int'(timing_lane_word_s1) == WORDS_PER_XING - 1) begin
+      count_orbit_len_q <= cfg_lnk_orbit_len;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q     <= 1'b0;
+      last_bcn_q       <= '0;
+      last_orbit_q     <= '0;
+      last_orbit_len_q <= '0;
     end else if (phase == '0) begin
-      last_valid_q <= lnk_cal_xing.valid;
-      last_bcn_q   <= lnk_cal_xing.bcn;
-      last_orbit_q <= lnk_cal_xing.orbit;
+      last_valid_q     <= lnk_cal_xing.valid;
+      last_bcn_q       <= lnk_cal_xing.bcn;
+      last_orbit_q     <= lnk_cal_xing.orbit;
+      last_orbit_len_q <= count_orbit_len_q;
     end
   end
 
   assign last_bcn_plus_one = {1'b0, last_bcn_q} + 1'b1;
-  assign expected_bcn = last_bcn_plus_one >= {1'b0, cfg_lnk_orbit_len} ? '0
+  assign expected_bcn = last_bcn_plus_one >= {1'b0, last_orbit_len_q} ? '0
       : last_bcn_plus_one[BCN_W-1:0];
   assign expected_orbit = expected_bcn == '0 ? last_orbit_q + 1'b1 : last_orbit_q;
 
