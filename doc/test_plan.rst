@@ -696,13 +696,12 @@ runs on every frame, played ones included.
 Runs so far: on the CORE 8 testbench, ``top_spy_capture_register``,
 ``top_spy_capture_lane``, ``top_spy_capture_mem_ue``,
 ``top_spy_capture_commit``, ``top_spy_replay``, ``top_spy_software_playback``,
-``top_spy_review_case``, ``top_spy_no_bcn``, ``top_spy_lock_lost`` and
-``top_spy_registers`` passed with every frame and every APB response matching
-the model, every ring word read matching the testbench's record and a latency
-of exactly 72 cycles. ``top_spy_reset`` fails: after the reset in
-mid-playback a link checker assertion fires around the relock, so it is
-listed as a known issue. The full-build and lite entries have not run yet,
-because those testbench builds did not finish in time.
+``top_spy_review_case``, ``top_spy_no_bcn``, ``top_spy_lock_lost``,
+``top_spy_registers`` and ``top_spy_reset`` passed with every frame and every
+APB response matching the model, every ring word read matching the
+testbench's record and a latency of exactly 72 cycles. The full-build and
+lite entries have not run yet, because those testbench builds did not finish
+in time.
 
 Running a test
 --------------

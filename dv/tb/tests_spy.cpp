@@ -802,6 +802,9 @@ void test_reset(Bench& bench) {
     } else {
       bench.release_reset_with_access(DCT_REG_SPY_CONFIG, true, DCT_SPY_CONFIG_POST_COUNT(5));
     }
+    // The lanes keep their short orbit through the reset, so ORBIT_LEN is restored
+    // before the block can count past it from a lock at the reset value.
+    bench.write(DCT_REG_ORBIT_LEN, kOrbit);
     // every register, tag and status field is cleared
     const uint16_t registers[] = {DCT_REG_SPY_CTRL,      DCT_REG_SPY_CONFIG,    DCT_REG_SPY_STATUS,
                                   DCT_REG_SPY_POSITION,  DCT_REG_SPY_PLAY,      DCT_REG_PLAY_LANES_LO,
@@ -809,7 +812,6 @@ void test_reset(Bench& bench) {
                                   DCT_REG_SPY_DATA_VALID};
     for (uint16_t address : registers) bench.read(address);
     for (int e = 0; e < kEntries; e += 7) read_tag(bench, e);
-    bench.write(DCT_REG_ORBIT_LEN, kOrbit);
     bench.wait_lock();
     // capture works again
     arm(bench, DCT_SPY_CONFIG_POST_COUNT(10));

@@ -207,7 +207,6 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
-| `top_spy_reset` fails | after a reset in mid-playback the link checker's BCN-sequence assertion fires around the relock (CORE 8, seed 80) |
 | The spy tests have not run in the full and lite builds | the full and lite testbench builds did not finish before this landing; the CORE 8 runs are listed in `doc/test_plan.rst` |
 | Monitor tests not run in the lite build | the lite testbench was not rebuilt with the monitor before this landing; the monitor tests ran at CORE 8 and, for the runs listed in the test plan, in the full build |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
