@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <map>
@@ -488,6 +489,12 @@ struct Bench {
     top->cfg_lnk_orbit_preset = preset;
     top->cfg_lnk_resync = resync;
     top->cfg_lnk_force_lock = force;
+
+    // No playback in this testbench
+    top->spy_lnk_play_enable = 0;
+    top->spy_lnk_play_valid = 0;
+    std::memset(&top->spy_lnk_play_data, 0, sizeof(top->spy_lnk_play_data));
+    top->spy_lnk_playback_s1 = 0;
   }
 
   // Reset with the lanes running, then the bank clear
