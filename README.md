@@ -266,8 +266,6 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
-| The spy tests have not run in the full and lite builds | the full and lite testbench builds did not finish before this landing; the CORE 8 runs are listed in `doc/test_plan.rst` |
-| Monitor tests not run in the lite build | the lite testbench was not rebuilt with the monitor before this landing; the monitor tests ran at CORE 8 and, for the runs listed in the test plan, in the full build |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
@@ -275,9 +273,16 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
-| dct_spy and dct_mon are not in `make pnr` or the netlist test | they landed after the layout runs of this release candidate; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
+| dct_spy and dct_mon are not in `make pnr` or the netlist test | they were built while the layout runs went on; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
 | The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
+| dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
+| The cycle in which a new ORBIT_LEN applies is not specified | the RTL takes it when word 8 of the previous crossing is in the alignment register, the model when word 0 reaches the alignment point; a write right at a crossing boundary may differ by one cycle, and a write in the 3 cycles before a playback decision can make the spy predict the wrong BCN for that decision |
+| The first cycle whose lane words are used after the post-reset clear is not stated exactly | the RTL starts looking for BC0 two cycles before the model does; tests keep BC0 headers away from the end of the clear |
+| The old `wb_dropped` field of `mem_mon_event` is 5 bits | a bank clear that drops corrections in more than 31 slices in one cycle would wrap it; only the memory unit testbench reads that field, and the monitor counts from `mem_mon_counts` |
+| Two pending upsets in one SRAM position are not tested at the top level | the monitor model assumes one pending upset per position, so the write-back replace rule is covered only by the memory unit tests |
+| The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
+| The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
 | CI takes more than half an hour on two cores | the top-level tests, the mutant builds and the three testbench builds dominate (see Run times) |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
