@@ -266,6 +266,7 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
+| `top_spy_reset` fails on the full build | after the reset in mid-playback the design locks one orbit before the model does (output headers carry orbit 1 where the model expects 0) and every later frame differs in its orbit and CRC; the CORE 8 entry passes. The likely cause is the two cycles after the post-reset clear in which the design already looks for BC0 and the model does not, which a BC0 header of the running lanes can hit; not confirmed |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
