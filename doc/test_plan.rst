@@ -693,15 +693,14 @@ take exactly five wait states, and one in the lite build or at a misaligned
 address. The latency check of the testbench
 runs on every frame, played ones included.
 
-Runs so far: on the CORE 8 testbench, ``top_spy_capture_register``,
-``top_spy_capture_lane``, ``top_spy_capture_mem_ue``,
-``top_spy_capture_commit``, ``top_spy_replay``, ``top_spy_software_playback``,
-``top_spy_review_case``, ``top_spy_no_bcn``, ``top_spy_lock_lost``,
-``top_spy_registers`` and ``top_spy_reset`` passed with every frame and every
-APB response matching the model, every ring word read matching the
-testbench's record and a latency of exactly 72 cycles. The full-build and
-lite entries have not run yet, because those testbench builds did not finish
-in time.
+Runs so far: in a clean-clone ``.ci/run`` every spy entry of
+``dv/tests.list`` passed on the full, lite and CORE 8 builds with every frame
+and every APB response matching the model, every ring word read matching the
+testbench's record and a latency of exactly 72 cycles, except
+``top_spy_reset`` on the full build. After its reset in mid-playback the
+design locks one orbit before the model does, so the later frames differ in
+their orbit field and CRC. It is listed as a known issue, and its CORE 8
+entry passes.
 
 Running a test
 --------------
@@ -719,10 +718,12 @@ and ``+phase0=N`` skips the phase 0 measurement.
 Status
 ------
 
-The last run of ``make test`` through ``.ci/run`` on a clean clone passed all
-59 entries of ``dv/tests.list``, the top-level tests of all three builds
-among them. The latency was exactly 72 cycles on every frame of every run,
-and every frame matched the model. The NumPy checks passed with a worst MET
+The last run of ``make test`` through ``.ci/run`` on a clean clone passed
+104 of the 105 entries of ``dv/tests.list``, the top-level tests of all three
+builds, the spy and the monitor tests among them, and the one that failed,
+``top_spy_reset`` on the full build, is now listed as a known issue. The
+latency was exactly 72 cycles on every frame of every run, and apart from that
+test every frame matched the model. The NumPy checks passed with a worst MET
 error of 0.51 LSB, a worst MHT error of 0.51 LSB, no phi outside its bin and
 exact ET, HT and jet sums (1,039 crossings, 1,933 jets). Two faults found by
 these tests were fixed in the design: the e/gamma row store was read after

@@ -163,7 +163,7 @@ def execute_baseline(logs, test, args, result):
         shutil.rmtree(logs)
     logs.mkdir(parents=True)
     command, limit = test_command(ROOT, test)
-    build = command and build_command(ROOT, command, args.build_jobs)
+    build = command and build_command(ROOT, command, args.baseline_build_jobs)
     if not command or not build:
         result.update(status="ERROR", detail=f"no test {test} in dv/tests.list, or no build step for it")
         return result
@@ -236,6 +236,9 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids to run, all rows if none")
     parser.add_argument("--jobs", type=int, default=6, help="mutants built and run at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs inside one build")
+    parser.add_argument("--baseline-build-jobs", type=int, default=None,
+                        help="compile jobs of the unchanged tree's builds; the JOBS of make test, because "
+                             "Verilator generates and compiles everything again when its options change")
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one test run, seconds")
     parser.add_argument("--build-timeout", type=int, default=1200, help="wall-clock limit of one build, seconds")
     parser.add_argument("--prove-jobs", type=int, default=4, help="eqy jobs for one equivalence proof")
@@ -243,6 +246,8 @@ def main():
     parser.add_argument("--no-baseline", action="store_true", help="skip the runs of the unchanged tree")
     parser.add_argument("--keep", action="store_true", help="keep the build products of every copy")
     args = parser.parse_args()
+    if args.baseline_build_jobs is None:
+        args.baseline_build_jobs = args.build_jobs
 
     rows = read_table()
     waived = [row for row in rows if row["waiver"].strip() and not row["waiver"].startswith(EQUIVALENT)]

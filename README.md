@@ -154,7 +154,7 @@ run took 2,821 s on 8 cores.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of every top-level test, counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in all 59 tests of the last run (full, lite and CORE 8 builds) | `make test` |
+| Output frames against the reference model | every frame equal | every frame equal in 104 of the 105 entries of `dv/tests.list` in a clean-clone `.ci/run` (full, lite and CORE 8 builds, spy and monitor tests included); `top_spy_reset` on the full build differs after its mid-playback reset (see the known issues) | `make test` |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
@@ -165,8 +165,8 @@ run took 2,821 s on 8 cores.
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 25 drawn so far (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums): 24 killed, 1 proved equivalent with eqy, none waived; m25 to m27 were run on their own, on the CORE 8 testbench | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds; 41 of 43 cover points hit, missed: a lane lost while the old bank drains, and a commit requested during the drain | the steps of `make coverage` (coverage builds, its manifest, its report), run in two parts |
+| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath; MUTRESULT | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | measured before the spy and the monitor landed: lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds then listed, 41 of 43 cover points; the two missed ones (a lane lost and a commit requested while the old bank drains) are hit by `top_drain_lane_loss` and `top_drain_commit`, run alone on the CORE 8 coverage build. Not measured again with the spy, the monitor and their tests | the steps of `make coverage`, run in parts |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -269,6 +269,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | `top_spy_reset` fails on the full build | after the reset in mid-playback the design locks one orbit before the model does (output headers carry orbit 1 where the model expects 0) and every later frame differs in its orbit and CRC; the CORE 8 entry passes. The likely cause is the two cycles after the post-reset clear in which the design already looks for BC0 and the model does not, which a BC0 header of the running lanes can hit; not confirmed |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
+| Coverage is not measured with the spy and the monitor | `make coverage` was last run in parts before those units and their tests landed, so dct_spy and dct_mon have no coverage figure yet |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
