@@ -145,6 +145,12 @@ window are given by their parts.
 | one full-build test (`top_smoke`, `top_latency`, `top_commit_random` with 40 commits) | | 5, 10, about 80 s (160 s measured at -Os) |
 | `make test`, `make mutants`, `make coverage` whole | not finished | |
 
+A clean-clone `.ci/run` on the same machine with nothing else running, after
+the spy and the monitor landed, took 101 s for `make lint`, 122 s for `make
+elab`, 1,091 s for `make test` (105 entries) and 457 s for `make formal`
+(wall times, all cores). Those targets and the first ten minutes of `make
+mutants` used 7,605 s of CPU time.
+
 Before the build settings changed, Verilator alone took 243 s of CPU on the
 full build and wrote 171 MB of C++ (54 MB now), and the last clean-clone CI
 run took 2,821 s on 8 cores.
@@ -286,6 +292,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
-| CI takes more than half an hour on two cores | the top-level tests, the mutant builds and the three testbench builds dominate (see Run times) |
+| CI takes more than half an hour, and is not yet well inside its limit on two cores | a clean-clone `.ci/run` on the 8-core development machine took 1.7 min for lint, 2 min for elab, 18 min for test and 7.6 min for formal, and those four and the first ten minutes of `make mutants` used 7,605 s of CPU time, so on two cores they alone need about an hour before the 30 mutant builds; the whole run on two cores was not measured |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
