@@ -149,7 +149,9 @@ A clean-clone `.ci/run` on the same machine with nothing else running, after
 the spy and the monitor landed, took 101 s for `make lint`, 122 s for `make
 elab`, 1,091 s for `make test` (105 entries) and 457 s for `make formal`
 (wall times, all cores). Those targets and the first ten minutes of `make
-mutants` used 7,605 s of CPU time.
+mutants` used 7,605 s of CPU time. `make mutants` alone, run after them on the
+same clone, took 1,965 s and 7,535 s of CPU time (four mutants at a time, one
+compile job each).
 
 Before the build settings changed, Verilator alone took 243 s of CPU on the
 full build and wrote 171 MB of C++ (54 MB now), and the last clean-clone CI
@@ -171,7 +173,7 @@ run took 2,821 s on 8 cores.
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath; MUTRESULT | `make mutants` |
+| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 26 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant), and m15 and m25, whose lines had moved, were run again at their new lines on their own | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | measured before the spy and the monitor landed: lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds then listed, 41 of 43 cover points; the two missed ones (a lane lost and a commit requested while the old bank drains) are hit by `top_drain_lane_loss` and `top_drain_commit`, run alone on the CORE 8 coverage build. Not measured again with the spy, the monitor and their tests | the steps of `make coverage`, run in parts |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
@@ -292,6 +294,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
-| CI takes more than half an hour, and is not yet well inside its limit on two cores | a clean-clone `.ci/run` on the 8-core development machine took 1.7 min for lint, 2 min for elab, 18 min for test and 7.6 min for formal, and those four and the first ten minutes of `make mutants` used 7,605 s of CPU time, so on two cores they alone need about an hour before the 30 mutant builds; the whole run on two cores was not measured |
+| CI takes more than half an hour, and is not yet well inside its limit on two cores | a clean-clone `.ci/run` on the 8-core development machine took 1.7 min for lint, 2 min for elab, 18 min for test and 7.6 min for formal, and those four and the first ten minutes of `make mutants` used 7,605 s of CPU time, so on two cores they alone need about an hour; `make mutants` used another 7,535 s of CPU time, so a two-core run would take about two hours, at the limit; the whole run on two cores was not measured |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
