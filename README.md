@@ -173,7 +173,7 @@ run took 2,821 s on 8 cores.
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 26 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant), and m15 and m25, whose lines had moved, were run again at their new lines on their own | `make mutants` |
+| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant); m15 and m25 had moved lines, were given their new lines and were run again on their own, both killed | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | measured before the spy and the monitor landed: lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds then listed, 41 of 43 cover points; the two missed ones (a lane lost and a commit requested while the old bank drains) are hit by `top_drain_lane_loss` and `top_drain_commit`, run alone on the CORE 8 coverage build. Not measured again with the spy, the monitor and their tests | the steps of `make coverage`, run in parts |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
