@@ -20,7 +20,7 @@ export ADDER_MAP_FILE =
 export ABC_AREA = 1
 
 # Table and spy memories
-DCT_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128
+DCT_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(DCT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(DCT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
