@@ -1,25 +1,12 @@
 # Layout units of make pnr at CORE 8
 
 # One line a unit, smallest first: run name, module, parameters ("-" for
-# none), and optionally the child modules kept as black boxes
+# none), and for the own logic of a split unit the child modules that are
+# laid out on their own lines and kept here as black boxes
 PNR_UNITS := \
-  dct_cfg:dct_cfg:CORE=8/EGM_EN=1/SPY_EN=0 \
-  dct_mem_slice_jet:dct_mem_slice:ROWS=32/TABLE_JET=1 \
-  dct_mem_slice_cal:dct_mem_slice:ROWS=8/TABLE_JET=0 \
-  dct_out:dct_out:CORE=8/EGM_EN=1 \
-  dct_mem_maint:dct_mem_maint:CORE=8 \
-  dct_srt:dct_srt:CORE=8/EGM_EN=1 \
-  dct_egm:dct_egm:CORE=8 \
-  dct_jet_strip:dct_jet_strip:CORE=8 \
-  dct_jet_seed:dct_jet_seed:CORE=8 \
-  dct_jet_pileup:dct_jet_pileup:CORE=8 \
-  dct_jet_calib:dct_jet_calib:CORE=8 \
-  dct_jet_glue:dct_jet:CORE=8:dct_jet_strip/dct_jet_seed/dct_jet_pileup/dct_jet_calib \
-  dct_sum_cordic_met:dct_cordic:IN_W=35/TAG_W=33 \
-  dct_sum_cordic_mht:dct_cordic:IN_W=35/TAG_W=157 \
-  dct_sum_glue:dct_sum:CORE=8:dct_cordic \
+  dct_lnk_timing:dct_lnk_timing:- \
   dct_cal_layer:dct_cal_layer:- \
-  dct_cal_glue:dct_cal:CORE=8:dct_cal_layer \
+  dct_lnk_align:dct_lnk_align:LANES=16 \
   dct_lnk_lane0:dct_lnk_lane:LANE_ID=0 \
   dct_lnk_lane1:dct_lnk_lane:LANE_ID=1 \
   dct_lnk_lane2:dct_lnk_lane:LANE_ID=2 \
@@ -36,11 +23,23 @@ PNR_UNITS := \
   dct_lnk_lane13:dct_lnk_lane:LANE_ID=13 \
   dct_lnk_lane14:dct_lnk_lane:LANE_ID=14 \
   dct_lnk_lane15:dct_lnk_lane:LANE_ID=15 \
-  dct_lnk_align:dct_lnk_align:LANES=16 \
-  dct_lnk_timing:dct_lnk_timing:- \
-  dct_lnk_store:dct_lnk_store:CORE=8 \
+  dct_cfg:dct_cfg:CORE=8/EGM_EN=1/SPY_EN=0 \
+  dct_jet_glue:dct_jet:CORE=8:dct_jet_strip/dct_jet_seed/dct_jet_pileup/dct_jet_calib \
+  dct_mem_glue:dct_mem:CORE=8:dct_mem_slice/dct_mem_maint \
+  dct_mem_slice_jet:dct_mem_slice:ROWS=32/TABLE_JET=1 \
+  dct_mem_slice_cal:dct_mem_slice:ROWS=8/TABLE_JET=0 \
   dct_lnk_glue:dct_lnk:CORE=8:dct_lnk_lane/dct_lnk_align/dct_lnk_timing/dct_lnk_store \
-  dct_spy_ctrl:dct_spy_ctrl:- \
-  dct_spy_ring:dct_spy_ring:LANES=16 \
-  dct_spy_glue:dct_spy:CORE=8:dct_spy_ctrl/dct_spy_ring \
-  dct_mem_glue:dct_mem:CORE=8:dct_mem_slice/dct_mem_maint
+  dct_jet_calib:dct_jet_calib:CORE=8 \
+  dct_out:dct_out:CORE=8/EGM_EN=1 \
+  dct_mem_maint:dct_mem_maint:CORE=8 \
+  dct_cal_glue:dct_cal:CORE=8:dct_cal_layer \
+  dct_jet_seed:dct_jet_seed:CORE=8 \
+  dct_sum_cordic_met:dct_cordic:IN_W=35/TAG_W=33 \
+  dct_lnk_store:dct_lnk_store:CORE=8 \
+  dct_sum_cordic_mht:dct_cordic:IN_W=35/TAG_W=157 \
+  dct_spy:dct_spy:CORE=8 \
+  dct_srt:dct_srt:CORE=8/EGM_EN=1 \
+  dct_sum_glue:dct_sum:CORE=8:dct_cordic \
+  dct_jet_pileup:dct_jet_pileup:CORE=8 \
+  dct_jet_strip:dct_jet_strip:CORE=8 \
+  dct_egm:dct_egm:CORE=8
