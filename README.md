@@ -216,7 +216,7 @@ maintenance engine (`dct_mem_slice` with 8 and with 32 rows, and
 `dct_mem_maint`). Every unit uses the one config `syn/pnr/config.mk` and the
 one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns clock, 834 ps maximum input and
 output delays, 20 ps minimum input delay and 0 minimum output delay on every
-port, and no timing exception. A unit is one line in `syn/pnr/Makefile.inc`,
+port, and no timing exception. A unit is one line in `syn/pnr/units.mk`,
 run one at a time with `PNR_CORES=2` threads. A unit over 40,000 cells after
 synthesis is not placed and fails the check.
 
@@ -235,19 +235,74 @@ the named units.
 | dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | not laid out yet |
 | dct_out | 13,148 | | | | | | | | | fails in clock tree synthesis: hold repair stops at the buffer limit with 2,948 buffers and -96 ps left |
 | dct_mem_maint | 14,289 | | | | | | | | | not laid out yet |
+| dct_spy (with 12 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39) | 37,114 | | | | | | | | | not laid out yet |
 | dct_srt | 37,866 | | | | | | | | | not laid out yet |
 | dct_egm | 60,111 | | | | | | | | | over 40,000 cells |
-| dct_lnk | 84,688 | | | | | | | | | over 40,000 cells |
-| dct_sum | 96,910 | | | | | | | | | over 40,000 cells |
-| dct_cal | 104,009 | | | | | | | | | over 40,000 cells |
-| dct_jet | 130,234 | | | | | | | | | over 40,000 cells |
 
-All figures are from `make pnr`. "Cells placed" leaves out fill cells, and
+All figures are from `make pnr`, and the cells after synthesis of dct_spy
+from `make pnr-synth-dct_spy`. "Cells placed" leaves out fill cells, and
 area is the standard-cell area. The worst dct_cfg setup path runs from
 `paddr` through 35 cells to a banked parameter register. The worst hold paths
 start at `rst_n` (WC) and at the response of the spy register window (BC). The
 layout of dct_cfg took 1 h 45 min on two threads of a busy machine and peaked
 at 2.3 GB.
+
+#### Units split for layout
+
+dct_lnk, dct_cal, dct_jet and dct_sum are over 40,000 cells at `CORE=8`
+(84,688, 104,009, 130,234 and 96,910), so each is laid out as its child
+modules and its own logic. The table memory was already split into its slices
+and `dct_mem_maint`, and its own logic (the read-data OR and the event
+counters) is now a layout unit as well. dct_spy is 37,114 cells at `CORE=8`
+and is laid out whole.
+
+A child is laid out with the parameters it has inside the unit at `CORE=8`.
+Where the unit derives them from its own localparams, as for the two CORDICs
+of dct_sum, they are written out on the child's line in `syn/pnr/units.mk`.
+The own logic is the unit itself with its children as black boxes, which are
+named in a fourth field of its line. For such a line the flow runs
+`syn/pnr/glue_ports.tcl` in its canonicalize step. The script removes the
+black-box instances and turns their pins into ports of the unit, so the own
+logic is placed, routed and timed alone against the same port delays as every
+other unit. The clock and reset pins of the children are dropped there, to
+avoid clock tree branches that end at a port. We need this step because the
+Verilog reader of OpenROAD stops on the parameter overrides of a black-box
+instance, and a black box would in any case need a LEF view.
+
+A child that the unit instantiates several times with the same parameters is
+laid out once. The 144 `dct_cal_layer` instances of dct_cal are one layout
+unit, for example. A child with different parameters is laid out once per
+set, so the 16 link lanes, which differ only in `LANE_ID`, are 16 units.
+
+The sub-units are not assembled into their unit, and no layout contains the
+wiring between them. A path from one sub-unit into another is timed only in
+pieces, each against the 834 ps port delay at its end. The cell counts of the
+own-logic units include the buffers that synthesis puts on every input port,
+which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
+`dct_lnk_glue`.
+
+| Unit | Layout unit | Module and parameters | Cells after synthesis | Result |
+| --- | --- | --- | ---: | --- |
+| dct_lnk | `dct_lnk_lane0` to `dct_lnk_lane15` | `dct_lnk_lane`, `LANE_ID` 0 to 15 | 3,910 to 3,936 each | not laid out yet |
+| | `dct_lnk_align` | `dct_lnk_align`, `LANES=16` | 3,069 | not laid out yet |
+| | `dct_lnk_timing` | `dct_lnk_timing` | 662 | not laid out yet |
+| | `dct_lnk_store` | `dct_lnk_store`, `CORE=8` | 26,229 | not laid out yet |
+| | `dct_lnk_glue` | `dct_lnk`, `CORE=8`, the four children above as black boxes | 11,149 | not laid out yet |
+| dct_cal | `dct_cal_layer` | `dct_cal_layer` (144 instances) | 1,376 | not laid out yet |
+| | `dct_cal_glue` | `dct_cal`, `CORE=8`, `dct_cal_layer` as a black box | 18,580 | not laid out yet |
+| dct_jet | `dct_jet_strip` | `dct_jet_strip`, `CORE=8` | 58,753 | over 40,000 cells |
+| | `dct_jet_seed` | `dct_jet_seed`, `CORE=8` | 24,259 | not laid out yet |
+| | `dct_jet_pileup` | `dct_jet_pileup`, `CORE=8` | 39,006 | not laid out yet |
+| | `dct_jet_calib` | `dct_jet_calib`, `CORE=8` | 12,157 | not laid out yet |
+| | `dct_jet_glue` | `dct_jet`, `CORE=8`, the four children above as black boxes | 8,692 | not laid out yet |
+| dct_sum | `dct_sum_cordic_met` | `dct_cordic`, `IN_W=35`, `TAG_W=33` | 26,131 | not laid out yet |
+| | `dct_sum_cordic_mht` | `dct_cordic`, `IN_W=35`, `TAG_W=157` | 30,174 | not laid out yet |
+| | `dct_sum_glue` | `dct_sum`, `CORE=8`, `dct_cordic` as a black box | 37,651 | not laid out yet |
+| dct_mem | `dct_mem_glue` | `dct_mem`, `CORE=8`, `dct_mem_slice` and `dct_mem_maint` as black boxes | 8,694 | not laid out yet |
+
+The cell counts come from `make pnr-synth-<layout unit>`. `dct_jet_strip` and
+dct_egm have no child modules to split along, so they stay over the limit and
+`make pnr` fails them (see the known issues).
 
 `make netlist-test` synthesizes dct_top at `CORE=8` unit by unit with the same
 config and runs the `CORE=8` testbench test `top_netlist`, which configures a
@@ -281,10 +336,12 @@ reedsolo and galois check the codec, NumPy the sums.
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
-| dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
+| dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
+| The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
+| The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 31 have not been started |
+| The own-logic layout units have many ports for their cells (14,296 port bits on `dct_jet_glue`, 20,250 on `dct_lnk_glue`, 11,510 on `dct_mem_glue`) | the die is sized from the cell area, so pin placement may run out of room on these units; not known until they are laid out |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
-| dct_spy and dct_mon are not in `make pnr` or the netlist test | they were built while the layout runs went on; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
-| The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
+| dct_spy is not in the netlist test, and dct_mon is in neither `make pnr` nor the netlist test | they were built while the layout runs went on; dct_mon joins `make pnr` with one line in `syn/pnr/units.mk` |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
 | The cycle in which a new ORBIT_LEN applies is not specified | the RTL takes it when word 8 of the previous crossing is in the alignment register, the model when word 0 reaches the alignment point; a write right at a crossing boundary may differ by one cycle, and a write in the 3 cycles before a playback decision can make the spy predict the wrong BCN for that decision |
