@@ -270,7 +270,7 @@ Verilog reader of OpenROAD stops on the parameter overrides of a black-box
 instance, and a black box would in any case need a LEF view.
 
 A child that the unit instantiates several times with the same parameters is
-laid out once. The 144 `dct_cal_layer` instances of dct_cal are one layout
+laid out once. The 64 `dct_cal_layer` instances of dct_cal are one layout
 unit, for example. A child with different parameters is laid out once per
 set, so the 16 link lanes, which differ only in `LANE_ID`, are 16 units.
 
@@ -288,7 +288,7 @@ which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
 | | `dct_lnk_timing` | `dct_lnk_timing` | 662 | not laid out yet |
 | | `dct_lnk_store` | `dct_lnk_store`, `CORE=8` | 26,229 | not laid out yet |
 | | `dct_lnk_glue` | `dct_lnk`, `CORE=8`, the four children above as black boxes | 11,149 | not laid out yet |
-| dct_cal | `dct_cal_layer` | `dct_cal_layer` (144 instances) | 1,376 | not laid out yet |
+| dct_cal | `dct_cal_layer` | `dct_cal_layer` (64 instances) | 1,376 | not laid out yet |
 | | `dct_cal_glue` | `dct_cal`, `CORE=8`, `dct_cal_layer` as a black box | 18,580 | not laid out yet |
 | dct_jet | `dct_jet_strip` | `dct_jet_strip`, `CORE=8` | 58,753 | over 40,000 cells |
 | | `dct_jet_seed` | `dct_jet_seed`, `CORE=8` | 24,259 | not laid out yet |
