@@ -1,11 +1,9 @@
-# Own logic of a unit whose children are laid out on their own
+# Black-box children of a layout unit become ports of the unit
 #
-# The flow calls this from its canonicalize step (SYNTH_CANONICALIZE_TCL) for a
-# layout unit with black boxes. We remove the black-box instances and turn
-# their pins into ports of the unit, so the unit's own logic is placed, routed
-# and timed alone against the port delays of the SDC, like any other unit.
-# Clock and reset pins of the children are dropped rather than made ports,
-# because a port on the clock net would end a branch of the clock tree there.
+# The flow runs this in its canonicalize step (SYNTH_CANONICALIZE_TCL). The
+# Verilog reader of OpenROAD stops on a parameterized black-box instance, so we
+# remove the instances and lay out the unit's own logic alone. The clock and
+# reset pins of the children are dropped, so no clock tree branch ends at a port.
 
 set top $::env(DESIGN_NAME)
 set list_file $::env(RESULTS_DIR)/1_0_glue_ports.txt

@@ -339,7 +339,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
 | The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 31 have not been started |
-| The own-logic layout units have many ports for their cells (14,296 port bits on `dct_jet_glue`, 20,250 on `dct_lnk_glue`, 11,510 on `dct_mem_glue`) | the die is sized from the cell area, so pin placement may run out of room on these units; not known until they are laid out |
+| Some layout units have more port bits than a die sized from their cells has room for pins | estimated, not run: a square core at 40% utilization of the synthesized area, with a pin on every second M4 or M5 track, has about 2,000 slots on `dct_lnk_glue` (20,250 port bits), 1,700 on `dct_jet_glue` (14,296), 1,900 on `dct_mem_glue` (11,510), 3,500 on `dct_cal_glue` (6,906) and 3,800 on `dct_lnk_store` (6,389); pin placement will likely fail on these unless the config gives them a larger die or more pin layers |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
 | dct_spy is not in the netlist test, and dct_mon is in neither `make pnr` nor the netlist test | they were built while the layout runs went on; dct_mon joins `make pnr` with one line in `syn/pnr/units.mk` |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
