@@ -8,21 +8,6 @@ PNR_UNITS := \
   dct_cal_layer:dct_cal_layer:- \
   dct_lnk_align:dct_lnk_align:LANES=16 \
   dct_lnk_lane0:dct_lnk_lane:LANE_ID=0 \
-  dct_lnk_lane1:dct_lnk_lane:LANE_ID=1 \
-  dct_lnk_lane2:dct_lnk_lane:LANE_ID=2 \
-  dct_lnk_lane3:dct_lnk_lane:LANE_ID=3 \
-  dct_lnk_lane4:dct_lnk_lane:LANE_ID=4 \
-  dct_lnk_lane5:dct_lnk_lane:LANE_ID=5 \
-  dct_lnk_lane6:dct_lnk_lane:LANE_ID=6 \
-  dct_lnk_lane7:dct_lnk_lane:LANE_ID=7 \
-  dct_lnk_lane8:dct_lnk_lane:LANE_ID=8 \
-  dct_lnk_lane9:dct_lnk_lane:LANE_ID=9 \
-  dct_lnk_lane10:dct_lnk_lane:LANE_ID=10 \
-  dct_lnk_lane11:dct_lnk_lane:LANE_ID=11 \
-  dct_lnk_lane12:dct_lnk_lane:LANE_ID=12 \
-  dct_lnk_lane13:dct_lnk_lane:LANE_ID=13 \
-  dct_lnk_lane14:dct_lnk_lane:LANE_ID=14 \
-  dct_lnk_lane15:dct_lnk_lane:LANE_ID=15 \
   dct_cfg:dct_cfg:CORE=8/EGM_EN=1/SPY_EN=0 \
   dct_jet_glue:dct_jet:CORE=8:dct_jet_strip/dct_jet_seed/dct_jet_pileup/dct_jet_calib \
   dct_mem_glue:dct_mem:CORE=8:dct_mem_slice/dct_mem_maint \

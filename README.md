@@ -272,7 +272,9 @@ instance, and a black box would in any case need a LEF view.
 A child that the unit instantiates several times with the same parameters is
 laid out once. The 64 `dct_cal_layer` instances of dct_cal are one layout
 unit, for example. A child with different parameters is laid out once per
-set, so the 16 link lanes, which differ only in `LANE_ID`, are 16 units.
+set. The 16 link lanes are the exception: they differ only in `LANE_ID`, a
+constant that the header check compares with one field of the aligned word,
+so lane 0 is laid out and stands for the others, which are not laid out.
 
 The sub-units are not assembled into their unit, and no layout contains the
 wiring between them. A path from one sub-unit into another is timed only in
@@ -283,7 +285,7 @@ which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
 
 | Unit | Layout unit | Module and parameters | Cells after synthesis | Result |
 | --- | --- | --- | ---: | --- |
-| dct_lnk | `dct_lnk_lane0` to `dct_lnk_lane15` | `dct_lnk_lane`, `LANE_ID` 0 to 15 | 3,910 to 3,936 each | not laid out yet |
+| dct_lnk | `dct_lnk_lane0` | `dct_lnk_lane`, `LANE_ID=0` (lanes 1 to 15: 3,910 to 3,936 cells, not laid out) | 3,910 to 3,936 | not laid out yet |
 | | `dct_lnk_align` | `dct_lnk_align`, `LANES=16` | 3,069 | not laid out yet |
 | | `dct_lnk_timing` | `dct_lnk_timing` | 662 | not laid out yet |
 | | `dct_lnk_store` | `dct_lnk_store`, `CORE=8` | 26,229 | not laid out yet |
