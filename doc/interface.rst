@@ -202,17 +202,32 @@ flags ``t%4``.
 Crossing timing
 ---------------
 
-A crossing is nine cycles. A phase counter runs 0 to 8 from the end of the
-post-reset bank clear, whether or not the lanes are locked. It holds at 8
-during the clear, and the first phase 0 is the cycle after the clear ends. Phases 0 to 7
-belong to the datapath and phase 8 to table maintenance. Phase 0 is the cycle
-in which the calibration stage issues its first table read for a crossing.
+A crossing is nine cycles. A phase counter runs 0 to 8, whether or not the
+lanes are locked. Phases 0 to 7 belong to the datapath and phase 8 to table
+maintenance. Phase 0 is the cycle in which the calibration stage issues its
+first table read for a crossing. After reset the counter stays in phase 8
+up to and including cycle D, the cycle in which the post-reset bank clear is
+done (see `Reset`_), so cycle ``D + 1`` is the first phase 0.
 
 The timing generator holds a 12-bit BCN and a 24-bit orbit counter. They run
-only while the block is locked. The BCN counts crossings and wraps from
-``ORBIT_LEN-1`` to 0, and the orbit counter increments on that wrap (it wraps
-from 0xFFFFFF to 0). At lock, the BC0 crossing used for locking gets BCN 0 and
-orbit ``ORBIT_PRESET``.
+only while the block is locked. At lock, the BC0 crossing used for locking
+gets BCN 0 and orbit ``ORBIT_PRESET``. Every later crossing n gets BCN
+``BCN(n-1) + 1``, or 0 when ``BCN(n-1) + 1`` is ``L_n`` or more, and the
+orbit counter increments on that wrap (it wraps from 0xFFFFFF to 0).
+
+``L_n`` is the orbit length that applies to crossing n. It is the value that
+the ORBIT_LEN register holds in cycle ``R_n - 3`` (``R_n`` as in `Latency`_).
+A write to ORBIT_LEN with access cycle A (the first cycle with ``psel`` and
+``penable`` high) changes the register from cycle ``A + 1``, so it applies to
+crossing n when ``A <= R_n - 4`` and otherwise first to crossing ``n + 1``.
+The same ``L_n`` decides the wrap into crossing n, the BCN that the frame
+checks of crossing n expect, the relock at a BCN 0 crossing and the playback
+decision for crossing n (see `Playback`_). ``ORBIT_LEN`` must be at least 16,
+so crossings 0 to 15 of the lock orbit never wrap.
+
+For example, with crossing ``n - 1`` at BCN 100, a write of 64 with
+``A = R_n - 4`` gives crossing n BCN 0 and a new orbit. The same write with
+``A = R_n - 3`` gives crossing n BCN 101 and crossing ``n + 1`` BCN 0.
 
 Latency
 ~~~~~~~
@@ -247,9 +262,9 @@ Lock
 ~~~~
 
 After reset and after a resync, no lane is aligned and the block is unlocked.
-The aligner waits until the bank clear is done and until no processed crossing
-is left in the datapath (79 cycles after the last processed phase 0), then
-looks for a BC0 event. A BC0 header is a word
+The aligner waits until lane words are used after reset (from cycle ``D + 2``,
+see `Reset`_) and until no processed crossing is left in the datapath (79
+cycles after the last processed phase 0), then looks for a BC0 event. A BC0 header is a word
 with valid high, marker 0xBC and BC0 set, on an unmasked lane. The first BC0
 header opens a collection of nine cycles (the cycle of that header and the
 eight after it), and every unmasked lane's BC0 headers in it are recorded by
@@ -273,9 +288,6 @@ a memory operation starts only in the first cycle of a phase 8, so no
 operation is cut short. The first crossing processed after lock is the one
 with BCN 2 (``FIRST_BCN``), and every crossing after it is processed and
 output. Crossings 0 and 1 of the lock orbit produce no output frame.
-
-``ORBIT_LEN`` must be at least 16. Lowering it below the current BCN wraps
-the BCN at the next crossing.
 
 Relock and loss of alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -707,7 +719,8 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - ORBIT_LEN
      - RW
      - 3564
-     - [11:0] crossings per orbit, at least 16
+     - [11:0] crossings per orbit, at least 16; a write applies to the
+       crossings given in `Crossing timing`_
    * - 0x02C
      - ORBIT_PRESET
      - RW
@@ -954,8 +967,8 @@ valid while ``pready`` is high.
    * - Transfer
      - ``pready`` low until
    * - any transfer
-     - the post-reset bank clear is done (``CORE*4`` cycles after reset ends,
-       64 at CORE 16)
+     - the post-reset bank clear is done (cycle D of `Reset`_, ``CORE*4 + 2``
+       cycles after the release)
    * - table read of a bank not in use
      - the row was read and decoded in a free phase 0 to 7 slot
    * - table read of a bank in use
@@ -1259,15 +1272,18 @@ Playback
 LOOP and CAPTURE_OUT. ``PLAY_LANES`` selects the lanes. Writing
 ``SPY_CTRL.PLAY`` starts playback in the waiting state. For every crossing n
 with ``R_n >= A + 4``, while waiting, the spy compares the BCN that crossing n
-will have with the tag of entry F:
+will have with the tag of entry F. That BCN and the orbit length are the ones
+of crossing n itself, ``BCN(n)`` and ``L_n`` of `Crossing timing`_:
 
-- if the tag is ``ORBIT_LEN`` or more, playback ends with result NO_BCN;
-- if they are equal, a pass starts with crossing n;
+- if the tag is ``L_n`` or more, playback ends with result NO_BCN;
+- if the tag equals ``BCN(n)``, a pass starts with crossing n;
 - otherwise it keeps waiting.
 
 The decision for crossing n is taken in cycle ``R_n - 2``, and a pass start
 (PLAYING) or an end with NO_BCN shows in ``SPY_STATUS`` from cycle
-``R_n - 1``.
+``R_n - 1``. ``L_n`` is fixed in cycle ``R_n - 3``, before the decision, so
+an ORBIT_LEN write never makes the decision and the crossing disagree: a
+write with ``A <= R_n - 4`` counts for both, a later one for neither.
 
 A pass plays entries F, F+1, ..., F+C-1 (modulo 64) on crossings n, n+1, ...,
 n+C-1. For each of these crossings and each selected lane l, the lane's word
@@ -1622,8 +1638,8 @@ A lane loses alignment when its third consecutive bad checked frame unaligns
 it (``BAD_RUN_UNLOCK``). The loss is counted in LANE_LOST and the lane's LOST
 field with the checks of that crossing. A lane that relocks at the BC0
 crossing right after that frame stays aligned and counts no loss. This can
-only happen when the third bad frame is the crossing with BCN
-``ORBIT_LEN-1``. A resync or a new lock that unaligns lanes counts nothing.
+only happen when the crossing after the third bad frame has BCN 0, with the
+orbit length ``L_n`` of that next crossing (see `Crossing timing`_). A resync or a new lock that unaligns lanes counts nothing.
 
 Memory counts
 ~~~~~~~~~~~~~
@@ -1832,8 +1848,8 @@ monitor read of LANE_CRC with access cycle ``P0 + 2`` or later includes it,
 one with access cycle ``P0 + 1`` does not. With LANE_ERROR enabled, ``irq``
 rises in cycle ``P0 + 4``.
 
-Reset
-~~~~~
+Monitor reset
+~~~~~~~~~~~~~
 
 Reset clears every counter, STATUS, ENABLE, ``irq`` and the monitor's event
 pipeline, and it restarts the scrub pass tracking. Events in the pipeline at
@@ -1904,13 +1920,53 @@ at bank A, sets both epochs to 0 and both parameter blocks to their reset
 values, and it clears the monitor's counters, status, interrupt enable and
 ``irq``. It also stops spy capture and playback and clears every spy register,
 tag, position and status field and the window word W. The spy ring SRAMs are
-not cleared, so an entry reads undefined data until it is written again. When
-``rst_n`` is released (through a 2-flop synchronizer) the block
-clears both banks of every table to the all-zero codeword. During reset and
-the clear no APB transfer completes (``pready`` stays low), lane words are
-ignored and ``out_valid`` is low. An APB transfer that starts in the first
-cycle after reset completes once the clear is done. The SRAM content from
-before the reset is never read.
+not cleared, so an entry reads undefined data until it is written again. The
+SRAM content from before the reset is never read.
+
+The release of ``rst_n`` passes a 2-flop synchronizer. Below, cycle 0 is the
+first rising edge of ``clk`` at which ``rst_n`` is sampled high (``rst_n``
+must meet the setup time of that edge, or every cycle below moves one later).
+The block then clears both banks of every table to the all-zero codeword,
+one row of every SRAM in each of cycles 2 to ``CORE*4 + 1``. The clear is
+done in cycle ``D = CORE*4 + 2`` (66 at CORE 16, 34 at CORE 8) and every
+cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - APB port
+     - Lane ports
+     - Output and timing
+   * - up to ``D - 1``
+     - no transfer completes (``pready`` low)
+     - ignored
+     - ``out_valid`` low, phase 8
+   * - ``D``
+     - the access cycle A of a transfer that waited for the clear
+     - ignored
+     - phase 8
+   * - ``D + 1``
+     - that transfer completes (``pready`` high)
+     - ignored
+     - first phase 0
+   * - ``D + 2`` on
+     - normal
+     - used
+     - normal
+
+Lane words at the ports in cycles up to ``D + 1`` play no part in anything.
+They open no lock collection, are recorded in none, and never reach the
+alignment point. The first lane word that can take part in alignment is the
+one of cycle ``D + 2`` (``CORE*4 + 4``, 68 at CORE 16 and 36 at CORE 8), the
+cycle after the first APB transfer after reset can complete. A BC0 header in
+cycle ``D + 1`` therefore never opens a collection, and one in cycle ``D + 2``
+does, as described in `Lock`_. Lane data before then, the state of the lanes
+before the reset included, never affects the lock.
+
+An APB transfer that starts in the first cycle after reset, or at any time
+before cycle D, has its access cycle A in cycle D and completes in cycle
+``D + 1``. A transfer whose first access cycle is after D is served as usual.
 
 Test access
 -----------
