@@ -61,6 +61,22 @@ module dct_lnk
     $error("dct_lnk: CORE must be 8 or 16");
   end
 
+  // Lane words count from a fixed cycle after the post-reset clear, the one after a
+  // transfer that waited for the clear completes. Earlier words open no lock event
+  // and never enter the deskew line.
+  logic [LANE_START_DELAY-1:0] clear_done_q;
+  logic                        lanes_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_done_q <= '0;
+    end else if (!lanes_ready) begin
+      clear_done_q <= {clear_done_q[LANE_START_DELAY-2:0], mem_all_clear_done};
+    end
+  end
+
+  assign lanes_ready = clear_done_q[LANE_START_DELAY-1];
+
   // Lanes
   logic           [       LANES-1:0]                lane_align_bc0_s0;
   logic           [       LANES-1:0][PAYLOAD_W-1:0] lane_store_payload;
@@ -96,7 +112,7 @@ module dct_lnk
         .rst_n                  (rst_n),
         .lane_valid_s0          (lane_valid[lane]),
         .lane_data_s0           (lane_data[lane]),
-        .lnk_lane_enable        (mem_all_clear_done),
+        .lnk_lane_enable        (lanes_ready),
         .cfg_lane_mask          (cfg_lnk_lane_mask[lane]),
         .timing_lane_word_s1    (timing_lane_word_s1),
         .timing_lane_bcn_s1     (timing_lane_bcn_s1),
@@ -127,7 +143,7 @@ module dct_lnk
   ) u_align (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .mem_all_clear_done     (mem_all_clear_done),
+      .lnk_align_ready        (lanes_ready),
       .lane_align_bc0_s0      (lane_align_bc0_s0),
       .cfg_lnk_lane_mask      (cfg_lnk_lane_mask),
       .cfg_lnk_resync         (cfg_lnk_resync),

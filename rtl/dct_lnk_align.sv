@@ -13,7 +13,7 @@ module dct_lnk_align
     input logic clk,
     input logic rst_n,
 
-    input logic             mem_all_clear_done,
+    input logic             lnk_align_ready,
     input logic [LANES-1:0] lane_align_bc0_s0,
     input logic [LANES-1:0] cfg_lnk_lane_mask,
     input logic             cfg_lnk_resync,
@@ -70,7 +70,7 @@ module dct_lnk_align
   logic [DRAIN_W-1:0] drain_q;
   logic seeking;
 
-  assign seeking = mem_all_clear_done && !locked_q && (drain_q == '0);
+  assign seeking = lnk_align_ready && !locked_q && (drain_q == '0);
 
   // Collection
   logic collecting_q;

@@ -63,9 +63,22 @@ module dct_lnk_timing
   logic [    BCN_W:0] bcn_plus_one;
   logic [  BCN_W-1:0] bcn_next;
 
+  // Orbit length of the next crossing. It is sampled at a fixed word of the crossing
+  // before, where the spy samples it for its playback decision, so a write can never
+  // reach one of them and miss the other.
+  logic [  BCN_W-1:0] orbit_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orbit_len_q <= ORBIT_LEN_RESET;
+    end else if (align_all_locked && (word_q == WORD_INDEX_W'(ORBIT_LEN_WORD))) begin
+      orbit_len_q <= cfg_lnk_orbit_len;
+    end
+  end
+
   // A shortened ORBIT_LEN must not leave the counter above the wrap
   assign bcn_plus_one = {1'b0, bcn_q} + 1'b1;
-  assign bcn_next = bcn_plus_one >= {1'b0, cfg_lnk_orbit_len} ? '0 : bcn_plus_one[BCN_W-1:0];
+  assign bcn_next = bcn_plus_one >= {1'b0, orbit_len_q} ? '0 : bcn_plus_one[BCN_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

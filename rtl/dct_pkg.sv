@@ -30,6 +30,12 @@ package dct_pkg;
   localparam logic [BCN_W-1:0] ORBIT_LEN_RESET = 12'd3564;
   localparam logic [BCN_W-1:0] ORBIT_LEN_MIN = 12'd16;
 
+  // Word in the alignment register at which the link and the spy sample ORBIT_LEN
+  // for the next crossing, and lane words count from this many cycles after the
+  // post-reset clear
+  localparam int ORBIT_LEN_WORD = 5;
+  localparam int LANE_START_DELAY = 2;
+
   // Tower fields
   localparam int LAYER_ET_W = 10;
   localparam int TOWER_ET_W = 11;

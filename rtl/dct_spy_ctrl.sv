@@ -50,7 +50,7 @@ module dct_spy_ctrl
     output dct_spy_event_t spy_mon_event
 );
 
-  localparam logic [WORD_W-1:0] MATCH_WORD = WORD_W'(5);
+  localparam logic [WORD_W-1:0] MATCH_WORD = WORD_W'(ORBIT_LEN_WORD);
   localparam logic [WORD_W-1:0] DECIDE_WORD = WORD_W'(6);
   localparam int READ_AHEAD = WORDS_PER_XING - int'(DECIDE_WORD);
   localparam int RECORD_DELAY = SPY_OUTPUT_DELAY - 1;
@@ -179,7 +179,8 @@ module dct_spy_ctrl
   assign ctrl_ring_capture_slot_s1.word = lnk_spy_word_s1;
 
   // Playback. The BCN of the next crossing is compared with the tag one word ahead
-  // of the decision.
+  // of the decision. ORBIT_LEN is sampled at the word where dct_lnk_timing takes its
+  // copy, so the prediction and the crossing use the same orbit length.
   spy_play_state_e                    play_q;
   dct_play_result_e                   result_q;
   logic                               last_pass_q;

@@ -12,6 +12,8 @@ module dct_lnk_chk
     input logic                              clk,
     input logic                              rst_n,
     input logic                              mem_all_clear_done,
+    input logic                              lanes_ready,
+    input logic                              locked,
     input logic           [       BCN_W-1:0] cfg_lnk_orbit_len,
     input dct_timing_t                       lnk_all_timing,
     input dct_raw_tower_t [         TPC-1:0] lnk_cal_towers,
@@ -107,13 +109,12 @@ module dct_lnk_chk
   logic [  BCN_W-1:0] expected_bcn;
   logic [ORBIT_W-1:0] expected_orbit;
 
-  // A crossing's BCN is counted when word 8 of the crossing before it is in the
-  // alignment register, because its own frame checks use it from its word 0 on. The
-  // wrap follows ORBIT_LEN of that cycle, not of its phase 0 nine cycles later.
+  // A crossing's wrap follows ORBIT_LEN as it stood when word ORBIT_LEN_WORD of the
+  // crossing before it was in the alignment register, not that of its phase 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_orbit_len_q <= '0;
-    end else if (int'(timing_lane_word_s1) == WORDS_PER_XING - 1) begin
+    end else if (locked && int'(timing_lane_word_s1) == ORBIT_LEN_WORD) begin
       count_orbit_len_q <= cfg_lnk_orbit_len;
     end
   end
@@ -142,6 +143,18 @@ module dct_lnk_chk
       phase == '0 && lnk_cal_xing.valid && last_valid_q |->
       lnk_cal_xing.bcn == expected_bcn && lnk_cal_xing.orbit == expected_orbit);
 
+  // Lane words count from LANE_START_DELAY cycles after the clear
+  a_lanes_wait_for_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lanes_ready |-> !lnk_cfg_seeking && !lnk_cfg_locked);
+
+  a_lanes_start :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_all_clear_done && !$past(
+      mem_all_clear_done
+  ) |-> ##LANE_START_DELAY lanes_ready && !$past(
+      lanes_ready
+  ));
+
   // Status and the monitor strobe
   a_seeking_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) lnk_cfg_seeking |-> !lnk_cfg_locked);
@@ -158,6 +171,8 @@ bind dct_lnk dct_lnk_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .mem_all_clear_done (mem_all_clear_done),
+    .lanes_ready        (lanes_ready),
+    .locked             (lnk_cfg_locked),
     .cfg_lnk_orbit_len  (cfg_lnk_orbit_len),
     .lnk_all_timing     (lnk_all_timing),
     .lnk_cal_towers     (lnk_cal_towers),

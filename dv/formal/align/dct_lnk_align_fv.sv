@@ -35,7 +35,7 @@ module dct_lnk_align_fv
   ) u_align (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .mem_all_clear_done     (mem_all_clear_done),
+      .lnk_align_ready        (mem_all_clear_done),
       .lane_align_bc0_s0      (lane_align_bc0_s0),
       .cfg_lnk_lane_mask      (cfg_lnk_lane_mask),
       .cfg_lnk_resync         (cfg_lnk_resync),

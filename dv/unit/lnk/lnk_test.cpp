@@ -37,6 +37,8 @@ constexpr int BAD_RUN = 3;
 constexpr int FIRST_BCN = 2;
 constexpr int LATENCY = 72;
 constexpr int CLEAR_CYCLES = 70;
+// Lane words count from the second cycle after the clear is done
+constexpr int LANE_START_DELAY = 2;
 constexpr uint64_t BC0_HEADER = 0x179;  // bits 63:55, marker 0xBC and BC0
 constexpr uint32_t ORBIT_MASK = 0xFFFFFF;
 
@@ -527,13 +529,15 @@ struct Bench {
     top->clk = 0;
     top->eval();
     compare();
-    model.step(cycle, in, clear_done, resync, force);
+    model.step(cycle, in, lanes_used(), resync, force);
     top->clk = 1;
     top->eval();
     resync = false;
     force = false;
     cycle++;
   }
+
+  bool lanes_used() const { return cycle >= CLEAR_CYCLES + LANE_START_DELAY; }
 
   void run(long cycles) {
     for (long i = 0; i < cycles; i++) step();
@@ -569,7 +573,7 @@ struct Bench {
     bool strobe = field(errors, 8, 1);
 
     check(top->lnk_cfg_seeking ==
-              (clear_done && !top->lnk_cfg_locked && cycle >= model.drain_until),
+              (lanes_used() && !top->lnk_cfg_locked && cycle >= model.drain_until),
           "seeking while unlocked, after the clear and the drain");
     if (top->lnk_cfg_locked) check(model.locked, "locked only after a lock event");
 
