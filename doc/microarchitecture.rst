@@ -207,6 +207,32 @@ asserts the distance of 21 cycles (13) between ``egm_srt_valid`` and
 ``jet_all_valid`` of the same crossing and compares the list with a top 12
 that it ranks itself.
 
+Link timing
+-----------
+
+dct_lnk_timing counts the words of the crossing in the alignment register, so
+word k of crossing n is there in cycle ``R_n + k + 1``. The BCN of the next
+crossing is taken when word 8 is there, and the phase counter leaves phase 8
+in the same cycle, which puts phase 0 at ``A_n + 2``.
+
+After reset the lanes wait for the bank clear. ``mem_all_clear_done`` goes
+high in cycle ``CORE*4 + 2`` after the release (cycle D of the
+specification), and two flops in dct_lnk delay it to ``lanes_ready``, which
+enables the deskew line, the alignment register and the aligner's search. We
+delay it because the first APB transfer after reset only completes in cycle
+``D + 1``, and software or a model that learns the end of the clear from that
+transfer can then know exactly which lane words count. The phase counter is
+not delayed and runs from cycle ``D + 1``, and the lock realigns it anyway.
+
+The next BCN wraps on a copy of ORBIT_LEN that is loaded when word 5
+(``ORBIT_LEN_WORD``) is in the alignment register, cycle ``R_n - 3`` for
+crossing n. The spy registers its BCN comparison in that same cycle from the
+same register, so a write reaches either both the crossing and its playback
+decision or neither. Loading the copy at word 8 instead would let a write in
+the three cycles before the decision change the crossing but not the
+prediction. The copy is loaded only while locked. The crossings right after a
+lock cannot wrap, because ORBIT_LEN is at least 16.
+
 Swap point
 ----------
 
@@ -240,7 +266,9 @@ alignment register. The SRAM read of word 0 is issued in that cycle, the read
 data is registered in the spy, and the word enters the alignment register in
 place of the deskewed word one cycle later, exactly when a live word 0 would.
 The BCN comparison with the tag of the first entry is registered one word
-earlier, so the decision itself is a single flop deep.
+earlier, so the decision itself is a single flop deep. It uses ORBIT_LEN of
+that cycle, the value dct_lnk_timing copies for the crossing (see `Link
+timing`_).
 
 The register window answers every access three cycles after the request. A
 read of SPY_DATA_LO reads the SRAM row in the second cycle and selects the word
