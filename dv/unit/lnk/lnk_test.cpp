@@ -918,6 +918,28 @@ void scenario_reset_traffic(Bench& bench) {
   bench.check(bench.model.locks == 1, "locked after reset");
 }
 
+// Every lane's first BC0 header after reset comes `offset` cycles after the first
+// cycle whose lane words count. A header before that cycle is ignored, so the lock
+// waits for the next orbit.
+void scenario_clear_edge(Bench& bench, int offset) {
+  constexpr int RESET_CYCLES = 4;
+  constexpr int ORBIT = 16;
+  long first_used = CLEAR_CYCLES + LANE_START_DELAY;
+  long header_tx = first_used + offset + RESET_CYCLES;
+  long crossing = header_tx / WORDS;
+  bench.tx.bcn_start = static_cast<int>((ORBIT - crossing % ORBIT) % ORBIT);
+  bench.tx.orbit_len = ORBIT;
+  bench.orbit_len = ORBIT;
+  for (int lane = 0; lane < LANES; lane++) bench.tx.add_skew(lane, static_cast<int>(header_tx % WORDS));
+  bench.reset(RESET_CYCLES);
+  lock_and_run(bench, 20);
+  long expected = first_used + offset + (offset < 0 ? ORBIT * WORDS : 0);
+  bench.check(bench.tx.bc0_cycles[0].front() - bench.tx_offset == first_used + offset,
+              "first header at the planned cycle");
+  bench.check(bench.model.locks == 1 && bench.model.last_lock_header == expected,
+              "locked at the header of cycle " + std::to_string(expected));
+}
+
 // Random skews, faults, masks, slips and resyncs on a fixed seed
 void scenario_random(Bench& bench) {
   std::mt19937 rng(12345);
@@ -1004,6 +1026,10 @@ int main(int argc, char** argv) {
       {"resync", scenario_resync},
       {"orbit_wrap", scenario_orbit_wrap},
       {"reset_traffic", scenario_reset_traffic},
+      {"clear_edge_-2", [](Bench& bench) { scenario_clear_edge(bench, -2); }},
+      {"clear_edge_-1", [](Bench& bench) { scenario_clear_edge(bench, -1); }},
+      {"clear_edge_0", [](Bench& bench) { scenario_clear_edge(bench, 0); }},
+      {"clear_edge_1", [](Bench& bench) { scenario_clear_edge(bench, 1); }},
       {"random", scenario_random},
   };
 
