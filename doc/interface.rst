@@ -1947,7 +1947,7 @@ cycle after it.
      - ignored
      - phase 8
    * - ``D + 1``
-     - that transfer completes (``pready`` high)
+     - a register transfer that waited completes (``pready`` high)
      - ignored
      - first phase 0
    * - ``D + 2`` on
@@ -1965,8 +1965,9 @@ does, as described in `Lock`_. Lane data before then, the state of the lanes
 before the reset included, never affects the lock.
 
 An APB transfer that starts in the first cycle after reset, or at any time
-before cycle D, has its access cycle A in cycle D and completes in cycle
-``D + 1``. A transfer whose first access cycle is after D is served as usual.
+before cycle D, has its access cycle A in cycle D. It then takes the wait
+states of `APB behaviour`_ counted from A, so a register transfer completes
+in cycle ``D + 1`` and a transfer to the spy window in cycle ``D + 5``.
 
 Test access
 -----------
