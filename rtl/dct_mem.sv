@@ -29,6 +29,10 @@ module dct_mem
 );
 
   localparam int Slices = POS + JET_POSITIONS;
+
+  if (Slices + 1 > EVENT_SOURCES_MAX) begin : g_event_width_error
+    $error("dct_mem: more event sources than the event counts are sized for");
+  end
   localparam int AddrW = TABLE_ROW_ADDR_W;
   localparam int CalSramRows = DATA_PHASES;
   localparam int JetSramRows = CORE * 4;

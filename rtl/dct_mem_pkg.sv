@@ -6,7 +6,11 @@ package dct_mem_pkg;
 
   localparam int BANKS = 2;
   localparam int JET_POSITIONS = 2;
-  localparam int EVENT_COUNT_W = 5;
+
+  // Every slice and the maintenance engine add at most one to a count in a cycle,
+  // so a count is as wide as the number of sources at the largest region
+  localparam int EVENT_SOURCES_MAX = GRID_MAX * GRID_MAX / 32 + JET_POSITIONS + 1;
+  localparam int EVENT_COUNT_W = $clog2(EVENT_SOURCES_MAX + 1);
 
   typedef logic [EVENT_COUNT_W-1:0] event_count_t;
 

@@ -513,7 +513,9 @@ void Bench::sample() {
 
   // Monitor counts
   uint64_t counts = top_->mon_counts;
-  auto field = [&](int index) { return static_cast<long>((counts >> (kCountWidth * index)) & 0x1f); };
+  auto field = [&](int index) {
+    return static_cast<long>((counts >> (kCountWidth * index)) & ((1u << kCountWidth) - 1));
+  };
   mon_wb_dropped_ += field(0);
   mon_wb_done_ += field(1);
   mon_scrub_ue_ += field(2);
