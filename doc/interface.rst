@@ -1313,7 +1313,12 @@ starts at the stored BCN, and a loop plays one pass per orbit unless C equals
 ``SPY_CTRL.STOP`` while waiting ends playback at once with result STOPPED.
 During a pass it makes the pass the last one, and playback ends with STOPPED
 after it. A pass whose first crossing n has ``R_n <= A + 3`` has started when
-the STOP is taken.
+the STOP is taken. The end of a pass is decided likewise, in the decision
+cycle ``R_L + 7`` of its last crossing L, so a pass with ``R_L <= A - 6`` has
+ended when the STOP is taken. Without LOOP, playback then ends with DONE and
+the STOP changes nothing. With LOOP, the STOP acts on what follows: it ends the
+new wait at once with STOPPED, or makes a pass that starts in that decision
+the last one.
 
 ``WAITING`` and ``PLAYING`` clear, and RESULT is set, in cycle ``R_L + 8``
 of the last played crossing L, or in cycle ``A + 2`` of a STOP while waiting.
