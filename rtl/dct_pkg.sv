@@ -31,9 +31,10 @@ package dct_pkg;
   localparam logic [BCN_W-1:0] ORBIT_LEN_MIN = 12'd16;
 
   // Word in the alignment register at which the link and the spy sample ORBIT_LEN
-  // for the next crossing, and lane words count from this many cycles after the
-  // post-reset clear
+  // for the next crossing
   localparam int ORBIT_LEN_WORD = 5;
+
+  // Cycles from the end of the post-reset clear to the first lane word used
   localparam int LANE_START_DELAY = 2;
 
   // Tower fields
