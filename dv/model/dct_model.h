@@ -136,6 +136,12 @@ class DctModel {
   ApbResult apb_write(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr = -1);
   ApbResult apb_read(uint16_t addr);
 
+  // rst_n is sampled high from the next cycle() on, which is cycle 0 of the
+  // post-reset timing: clear done in cycle D, lane words used from D + 2
+  void release_reset();
+  int clear_cycles() const { return 4 * core_ + 2; }
+  int first_lane_cycle() const { return clear_cycles() + 2; }
+
   // Events the harness observes and the model cannot time
   void clear_done();
   void walk_done();
@@ -189,7 +195,6 @@ class DctModel {
   // Tuning of timing the specification leaves open
   void set_phase0_offset(int cycles) { phase0_offset_ = cycles; }
   int phase0_offset() const { return phase0_offset_; }
-  void set_clear_cycles(int cycles) { clear_cycles_ = cycles; }
   void set_status_slack(int cycles) { status_slack_ = cycles; }
   void set_phase_slack(int cycles) { phase_slack_ = cycles; }
 
@@ -361,11 +366,13 @@ class DctModel {
   // time and timing knobs
   uint64_t now_ = 0;
   int phase0_offset_ = 2;
-  int clear_cycles_ = -1;
   int status_slack_ = 16;
   int phase_slack_ = 1;
   bool clear_done_ = false;
   uint64_t clear_done_cycle_ = 0;
+  bool released_ = false;
+  uint64_t release_cycle_ = 0;
+  uint64_t lanes_from_ = 0;  // first cycle whose lane words are used
 
   // lane inputs, newest first
   std::deque<LaneInputs> history_;
@@ -382,6 +389,7 @@ class DctModel {
   uint64_t drain_until_ = 0;    // first cycle after the last output word
   uint32_t bcn_ = 0;
   uint32_t orbit_ = 0;
+  uint32_t next_orbit_len_ = 3564;  // L_n of the next crossing, taken in its R_n - 3
   std::deque<Crossing> arriving_;
   uint64_t status_changed_ = 0;
 

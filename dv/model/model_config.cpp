@@ -387,7 +387,7 @@ ApbResult DctModel::apb_read_registers(uint16_t addr) {
       return read_response(static_cast<uint32_t>(force_lock_) << 1, link_recent ? ~2u : ~0u);
     case DCT_REG_LINK_STATUS: {
       uint64_t edge = now_ ? now_ - 1 : 0;
-      bool seeking = clear_done_ && !locked_ && edge >= drain_until_;
+      bool seeking = clear_done_ && !locked_ && edge >= lanes_from_ && edge >= drain_until_;
       uint32_t mask = link_recent || recent(drain_until_, status_slack_) ? 0u : 3u;
       return read_response(static_cast<uint32_t>(locked_) | (static_cast<uint32_t>(seeking) << 1), mask | ~3u);
     }

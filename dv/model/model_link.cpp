@@ -34,6 +34,9 @@ void DctModel::reset() {
   now_ = 0;
   clear_done_ = false;
   clear_done_cycle_ = 0;
+  released_ = false;
+  release_cycle_ = 0;
+  lanes_from_ = 0;
   history_.clear();
 
   lanes_.fill(Lane{});
@@ -46,6 +49,7 @@ void DctModel::reset() {
   drain_until_ = 0;
   bcn_ = 0;
   orbit_ = 0;
+  next_orbit_len_ = 3564;
   arriving_.clear();
   status_changed_ = 0;
 
@@ -86,10 +90,19 @@ void DctModel::reset() {
   spy_reset();
 }
 
+void DctModel::release_reset() {
+  released_ = true;
+  release_cycle_ = now_;
+  lanes_from_ = now_ + static_cast<uint64_t>(first_lane_cycle());
+}
+
+// Without a reported release the end of the clear is taken from the first
+// completed transfer, which is exact only for a register access
 void DctModel::clear_done() {
-  if (clear_done_) return;
+  if (clear_done_ || released_) return;
   clear_done_ = true;
   clear_done_cycle_ = now_;
+  lanes_from_ = now_ + 1;
 }
 
 uint64_t DctModel::all_lanes() const {
@@ -121,17 +134,23 @@ void DctModel::cycle(const LaneInputs& inputs) {
   history_.push_front(inputs);
   while (history_.size() > kHistory) history_.pop_back();
 
-  if (!clear_done_ && clear_cycles_ >= 0 && now_ >= static_cast<uint64_t>(clear_cycles_)) clear_done();
+  // clear done in cycle D, so the phase counter leaves phase 8 in D + 1
+  if (released_ && !clear_done_ && now_ >= release_cycle_ + static_cast<uint64_t>(clear_cycles()) + 1) {
+    clear_done_ = true;
+    clear_done_cycle_ = now_;
+  }
 
   if (clear_done_) {
-    // link
+    // link, from the first lane cycle after the clear
     if (locked_) {
+      // L_n is the ORBIT_LEN of cycle R_n - 3, which cycle() sees in R_n - 2
+      if (now_ + 2 == lock_r_ + 9 * next_crossing_) next_orbit_len_ = orbit_len_;
       if (now_ == lock_r_ + 9 * next_crossing_) crossing_start(next_crossing_++);
       while (!arriving_.empty() && arriving_.front().a_cycle == now_) {
         crossing_check(arriving_.front());
         arriving_.pop_front();
       }
-    } else {
+    } else if (now_ >= lanes_from_) {
       seek_lock();
     }
 
@@ -240,7 +259,7 @@ void DctModel::decide_lock() {
 }
 
 void DctModel::crossing_start(uint64_t index) {
-  if (bcn_ + 1 >= orbit_len_) {
+  if (bcn_ + 1 >= next_orbit_len_) {
     bcn_ = 0;
     orbit_ = (orbit_ + 1) & 0xFFFFFF;
   } else {
@@ -316,9 +335,10 @@ void DctModel::crossing_check(Crossing crossing) {
       }
       bad = frame_bad;
 
-      // a loss on the last crossing of the orbit is undone by a relock at the BC0 that follows
+      // a loss on the last crossing of the orbit is undone by a relock at the BC0 that
+      // follows, with the orbit length of that next crossing, taken one cycle ago
       uint64_t phase0 = crossing.a_cycle + kMonPhase0;
-      bool orbit_end = crossing.bcn + 1 >= orbit_len_;
+      bool orbit_end = crossing.bcn + 1 >= next_orbit_len_;
       mon_lane_checks(l, phase0, failed, lost && !orbit_end);
       if (lost && orbit_end) pending_losses_.push_back({l, phase0, crossing.a_cycle + 2});
 

@@ -355,13 +355,14 @@ void DctModel::spy_crossing_start(Crossing& crossing, uint64_t r_cycle) {
   }
 }
 
-// The decision for the crossing two cycles ahead, shown from the next cycle
+// The decision for the crossing two cycles ahead, shown from the next cycle. It
+// uses the orbit length of that crossing, fixed one cycle earlier.
 void DctModel::spy_decide(SpyState& spy) {
   uint64_t t = now_;
   if (!spy.waiting || spy.starting || spy.end_pending || t + 2 < spy.play_from) return;
-  uint32_t bcn = bcn_ + 1 >= orbit_len_ ? 0 : bcn_ + 1;
+  uint32_t bcn = bcn_ + 1 >= next_orbit_len_ ? 0 : bcn_ + 1;
   uint32_t tag = spy.ring.tags[play_first(spy)];
-  if (tag >= orbit_len_) {
+  if (tag >= next_orbit_len_) {
     spy_end_play(spy, t + 1, DCT_PLAY_RESULT_NO_BCN);
   } else if (tag == bcn) {
     spy.starting = true;

@@ -135,8 +135,10 @@ void Bench::step() {
   top_->clk = 0;
   top_->eval();
 
-  // The spy acts on a transfer in its cycle A + 1, so the model hears of it then
-  if (apb_state_ == ApbState::kAccess && cycle_ == apb_start_ + 2 && spy_window(apb_addr_) && model_.spy_built())
+  // The spy acts on a transfer in its cycle A + 1, so the model hears of it then.
+  // A transfer that waited for the post-reset clear has A in cycle D.
+  uint64_t access = std::max(apb_start_ + 1, first_access_at_);
+  if (apb_state_ == ApbState::kAccess && cycle_ == access + 1 && spy_window(apb_addr_) && model_.spy_built())
     model_.spy_request(apb_addr_, apb_write_, apb_data_, apb_write_ ? apb_strb_ : 0);
 
   // model first, then the APB completion of this edge
@@ -190,7 +192,7 @@ void Bench::step() {
   watch_repairs();
 
   ++cycle_;
-  if (access_next) model_.apb_access(cycle_ - model_base_);
+  if (access_next) model_.apb_access(std::max(cycle_, first_access_at_) - model_base_);
   if (cycle_ == 3) context_->assertOn(true);
   if (cycle_ % (9 * 64) == 0 && lanes_.running()) {
     uint64_t newest = cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0;
@@ -249,8 +251,11 @@ void Bench::assert_reset() {
   was_locked_ = false;
 }
 
+// The next edge is cycle 0 of the specification's reset timing. The clear is
+// done in cycle D, where the waiting transfer has its access cycle.
 ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
   top_->rst_n = 1;
+  model_.release_reset();
   first_access_ = true;
   in_reset_ = false;
   apb_addr_ = addr;
@@ -260,10 +265,21 @@ ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t dat
   apb_state_ = ApbState::kSetup;
   apb_start_ = cycle_;
   uint64_t start = cycle_;
+  uint64_t clear = static_cast<uint64_t>(model_.clear_cycles());
+  first_access_at_ = start + clear;
   run_until([&] { return apb_state_ == ApbState::kDone; }, kApbLimit, "the APB transfer after reset");
   apb_state_ = ApbState::kIdle;
-  if (options_.verbose) note("first APB transfer after reset took " + std::to_string(cycle_ - start) + " cycles");
-  if (cycle_ - start < 3) error("APB transfer completed during the post-reset bank clear");
+  first_access_at_ = 0;
+  if (options_.verbose) note("first APB transfer after reset completed in cycle " + std::to_string(apb_seen_.cycles));
+
+  // pready in D + 1 for a register, D + 4 in the monitor window, D + 5 in the spy window
+  uint64_t waits = 1;
+  if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) waits = 4;
+  if (!(addr & 3u) && spy_window(addr) && model_.spy_built()) waits = 5;
+  bool table = !(addr & 3u) && addr >= DCT_WIN_CAL_A;
+  if (table ? apb_seen_.cycles < clear + 1 : apb_seen_.cycles != clear + waits)
+    error("first APB transfer after reset completed in cycle " + std::to_string(apb_seen_.cycles) +
+          " after the release, expected " + (table ? "no earlier than " : "") + std::to_string(clear + waits));
   return apb_seen_;
 }
 

@@ -170,6 +170,7 @@ class Bench {
   uint32_t apb_data_ = 0;
   uint8_t apb_strb_ = 0xF;
   uint64_t apb_start_ = 0;
+  uint64_t first_access_at_ = 0;  // cycle D of a transfer waiting for the post-reset clear
   ApbSeen apb_seen_{};
   dct::ApbResult last_expected_{};
   bool irq_seen_ = false;

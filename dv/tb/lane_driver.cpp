@@ -53,9 +53,23 @@ void LaneDriver::start(uint64_t cycle, uint32_t orbit_len) {
   frames_.clear();
   base_ = cycle;
   orbit_len_ = orbit_len;
+  change_at_ = UINT64_MAX;
   grids_.clear();
   errors_.clear();
   for (auto& slips : slips_) slips.clear();
+}
+
+uint32_t LaneDriver::bcn(uint64_t crossing) const {
+  if (crossing < change_at_ || change_at_ == 0) return static_cast<uint32_t>(crossing % orbit_len_);
+  uint32_t next = static_cast<uint32_t>((change_at_ - 1) % orbit_len_) + 1;
+  if (next >= changed_len_) next = 0;
+  return static_cast<uint32_t>((next + (crossing - change_at_)) % changed_len_);
+}
+
+void LaneDriver::change_orbit(uint64_t crossing, uint32_t orbit_len) {
+  change_at_ = crossing;
+  changed_len_ = orbit_len;
+  frames_.erase(frames_.lower_bound(crossing), frames_.end());
 }
 
 int LaneDriver::skew_at(int lane, uint64_t crossing) const {

@@ -61,7 +61,10 @@ class LaneDriver {
   int lanes() const { return lanes_; }
   uint32_t orbit_len() const { return orbit_len_; }
   uint64_t base() const { return base_; }
-  uint32_t bcn(uint64_t crossing) const { return static_cast<uint32_t>(crossing % orbit_len_); }
+  uint32_t bcn(uint64_t crossing) const;
+  // From this crossing on the lanes count to a new orbit length, as the
+  // block does after an ORBIT_LEN write
+  void change_orbit(uint64_t crossing, uint32_t orbit_len);
   int skew_at(int lane, uint64_t crossing) const;
   const Grid* grid_of(uint64_t crossing) const;
   // Crossing whose word 0 leaves a lane of this skew in this cycle, or -1
@@ -74,6 +77,8 @@ class LaneDriver {
   bool running_ = false;
   uint64_t base_ = 0;
   uint32_t orbit_len_ = 16;
+  uint64_t change_at_ = UINT64_MAX;
+  uint32_t changed_len_ = 16;
   Generator generator_;
   std::vector<int> skew_;
   std::vector<uint64_t> first_, last_;

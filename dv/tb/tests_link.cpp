@@ -1,0 +1,216 @@
+// Top-level tests of the link timing at the end of the post-reset clear and of ORBIT_LEN writes
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+#include "bench.h"
+#include "scenario.h"
+#include "stimulus.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kLongOrbit = 40;
+constexpr int kSweep = 6;
+
+// Lane 0 runs at skew 0 in every pattern here, so it opens the lock window and
+// crossing k is at the alignment point from cycle base + 9k + 4.
+uint64_t read_point(Bench& bench, uint64_t crossing) { return bench.lanes().base() + 9 * crossing + 4; }
+
+// First crossing from this one on whose lane BCN is the given value
+uint64_t crossing_with_bcn(Bench& bench, uint64_t from, uint32_t bcn) {
+  uint32_t orbit = bench.lanes().orbit_len();
+  uint64_t crossing = from;
+  while (crossing % orbit != bcn) ++crossing;
+  return crossing;
+}
+
+// Next crossing with that lane BCN whose read point is at least margin cycles ahead
+uint64_t upcoming(Bench& bench, uint32_t bcn, uint64_t margin) {
+  uint64_t crossing = bench.current_crossing();
+  while (read_point(bench, crossing) < bench.cycle() + margin) ++crossing;
+  return crossing_with_bcn(bench, crossing, bcn);
+}
+
+void traffic(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+}
+
+// BCN in the output header of the frame built from crossing k, -1 when none came
+int frame_bcn(Bench& bench, uint64_t crossing) {
+  uint64_t start = read_point(bench, crossing) + 8 + 72;
+  for (const auto& frame : bench.seen_frames()) {
+    if (frame.cycle == start) return static_cast<int>((frame.words.lane0[0] >> 40) & 0xFFF);
+  }
+  return -1;
+}
+
+bool played(Bench& bench, uint64_t crossing) {
+  uint64_t start = read_point(bench, crossing) + 8 + 72;
+  for (const auto& frame : bench.seen_frames()) {
+    if (frame.cycle == start) return (frame.words.lane0[0] >> 2) & 1u;
+  }
+  return false;
+}
+
+// BC0 headers at every offset around the first lane cycle after the clear
+//
+// The lanes start fresh, so the first BC0 header of lane l comes in cycle
+// base + skew. Headers before the first cycle the aligner looks at are
+// ignored, and a lock event that misses a lane is discarded, so the block then
+// locks on the BC0 one orbit later. The model decides every case; the test
+// also checks the lock crossing from the rule directly.
+void test_clear_bc0(Bench& bench) {
+  traffic(bench);
+  find_phase0(bench);
+  const int lanes = bench.lanes().lanes();
+  for (int pattern = 0; pattern < 2; ++pattern) {
+    for (int offset = -kSweep; offset <= kSweep; ++offset) {
+      bench.lanes().stop();
+      bench.assert_reset();
+      bench.run(static_cast<uint64_t>(pick(bench.rng(), 1, 6)));
+      uint64_t release = bench.cycle();
+      uint64_t first = release + bench.model().first_lane_cycle();
+      int latest = 0;
+      for (int l = 0; l < lanes; ++l) {
+        int skew = pattern == 0 ? 0 : l % 5;
+        latest = std::max(latest, skew);
+        bench.lanes().set_skew(l, skew);
+        bench.lanes().set_window(l, 0, UINT64_MAX);
+      }
+      bench.lanes().start(first + offset, kOrbit);
+      bench.release_reset_with_access(DCT_REG_ORBIT_LEN, true, kOrbit);
+      if (!bench.wait_lock(3 * kOrbit)) return;
+
+      // every lane's first header counts only when the earliest one is seen
+      uint64_t lock_crossing = offset >= 0 ? 0 : kOrbit;
+      uint64_t last = read_point(bench, lock_crossing + 4) + 8 + 72 + 9;
+      if (bench.cycle() < last) bench.run(last - bench.cycle());
+      uint64_t expected = read_point(bench, lock_crossing + 2) + 8 + 72;
+      uint64_t seen = 0;
+      for (const auto& frame : bench.seen_frames()) {
+        if (frame.cycle > release && !seen) seen = frame.cycle;
+      }
+      int bcn = frame_bcn(bench, lock_crossing + 2);
+      if (seen != expected || bcn != 2)
+        bench.error("BC0 at offset " + std::to_string(offset) + " from the first lane cycle, skews 0 to " +
+                    std::to_string(latest) + ": first frame " + std::to_string(static_cast<int64_t>(seen - release)) +
+                    " cycles after the release, expected " + std::to_string(expected - release) +
+                    " (BCN 2 of lane crossing " + std::to_string(lock_crossing + 2) + ")");
+      bench.read(DCT_REG_LINK_STATUS);
+      bench.read(DCT_REG_LANE_ALIGNED_LO);
+      bench.read(DCT_REG_BCN);
+    }
+  }
+}
+
+// ORBIT_LEN written at every access cycle around the read point of crossing n
+//
+// Lowering: the lanes count to 40 and ORBIT_LEN drops to 21 while crossing n
+// would get BCN 21, so n gets BCN 0 when the new length applies to it and 21
+// otherwise. Raising: ORBIT_LEN goes from 16 to 40 while crossing n would wrap
+// to 0, so n gets BCN 16 or 0. The lanes switch to the new length on the
+// crossing the rule gives, so a block that switches on another crossing also
+// fails the BCN check of its lanes there.
+void test_orbit_len_boundary(Bench& bench) {
+  traffic(bench);
+  const int span = 12;
+  for (int raise = 0; raise < 2; ++raise) {
+    uint32_t orbit = raise ? kOrbit : kLongOrbit;
+    uint32_t bcn = raise ? 0 : 21;
+    uint32_t length = raise ? kLongOrbit : 21;
+    for (int offset = -span; offset <= span; ++offset) {
+      bring_up(bench, orbit, [](int lane) { return lane % 5; });
+      uint64_t crossing = upcoming(bench, bcn, 9 * 4 + span);
+      uint64_t access = read_point(bench, crossing) + offset;
+      // the new length counts for crossing n when A <= R_n - 4, and the lanes follow it
+      bench.lanes().change_orbit(offset <= -4 ? crossing : crossing + 1, length);
+      bench.apb_at(access, DCT_REG_ORBIT_LEN, true, length);
+      bench.run(read_point(bench, crossing) + 8 + 72 + 18 - bench.cycle());
+      int seen = frame_bcn(bench, crossing);
+      int want = offset <= -4 ? (raise ? 16 : 0) : (raise ? 0 : 21);
+      if (seen != want)
+        bench.error("ORBIT_LEN " + std::to_string(length) + " with access " + std::to_string(offset) +
+                    " cycles from R_n: crossing n has BCN " + std::to_string(seen) + ", expected " +
+                    std::to_string(want));
+      if (bench.options().verbose)
+        bench.note("ORBIT_LEN " + std::to_string(length) + " access R_n" + (offset < 0 ? "" : "+") +
+                   std::to_string(offset) + ": crossing n BCN " + std::to_string(seen));
+      bench.read(DCT_REG_BCN);
+    }
+  }
+}
+
+// ORBIT_LEN written at every access cycle around the playback decision of crossing n
+//
+// The decision for crossing n is taken in cycle R_n - 2 from the BCN that n
+// will have. With the lanes at BCN 20 before n and ORBIT_LEN dropping to 21:
+// a first entry tagged 0 starts its pass on the first crossing that wraps to
+// BCN 0 under the new length (n, n + 1 or n + 2 by the access cycle), and a
+// first entry tagged 21 ends with NO_BCN when the new length counts for n and
+// otherwise starts its pass on n. A block whose decision took another length
+// than the crossing would start one orbit late or not at all. PLAY_LANES is 0,
+// so only the PLAYBACK flag marks the pass.
+void test_orbit_len_playback(Bench& bench) {
+  traffic(bench);
+  const int span = 8;
+  for (int variant = 0; variant < 2; ++variant) {
+    uint32_t tag = variant == 0 ? 0 : 21;
+    for (int offset = -span; offset <= span; ++offset) {
+      bring_up(bench, kLongOrbit, [](int lane) { return lane % 5; });
+      bench.write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(0, 5, 0, 0));
+      bench.write(DCT_REG_SPY_TAG, tag);
+      bench.write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(5) | DCT_SPY_PLAY_LENGTH(1));
+      bench.write(DCT_REG_PLAY_LANES_LO, 0);
+      bench.write(DCT_REG_PLAY_LANES_HI, 0);
+      uint64_t crossing = upcoming(bench, 21, 9 * 6 + span);
+      // PLAY once the crossings before n have passed tag 0, so only n and later can match
+      bench.run_until([&] { return bench.lanes().bcn(bench.current_crossing()) >= 6; }, 9 * kLongOrbit, "BCN 6");
+      bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
+      uint64_t decision = read_point(bench, crossing) - 2;
+      // the write counts for crossing n and its decision when A <= R_n - 4, and
+      // for n + 1 when A <= R_n + 5
+      bool applies = offset <= -2;
+      int wrap = applies ? 0 : offset <= 7 ? 1 : 2;
+      bench.lanes().change_orbit(crossing + static_cast<uint64_t>(wrap), 21);
+      bench.apb_at(decision + offset, DCT_REG_ORBIT_LEN, true, 21);
+      bench.run_until(
+          [&] {
+            bool idle = !(bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_BUSY);
+            if (!idle) bench.run(9);
+            return idle;
+          },
+          9 * 3 * kLongOrbit, "the end of playback");
+      bench.run_crossings(4);
+      std::string where = variant == 0 ? "tag 0" : "tag 21";
+      int first = -1;
+      for (int i = 0; i < 3 && first < 0; ++i) {
+        if (played(bench, crossing + i)) first = i;
+      }
+      uint32_t result = DCT_SPY_STATUS_RESULT(bench.read(DCT_REG_SPY_STATUS));
+      if (bench.options().verbose)
+        bench.note(where + " ORBIT_LEN access decision" + (offset < 0 ? "" : "+") + std::to_string(offset) +
+                   ": first played crossing n+" + std::to_string(first) + ", result " + std::to_string(result));
+
+      int want_first = variant == 0 ? wrap : (applies ? -1 : 0);
+      uint32_t want_result = variant == 1 && applies ? DCT_PLAY_RESULT_NO_BCN : DCT_PLAY_RESULT_DONE;
+      auto pass = [](int index) { return index < 0 ? std::string("no pass") : "pass from n+" + std::to_string(index); };
+      if (first != want_first || result != want_result)
+        bench.error(where + ", ORBIT_LEN access " + std::to_string(offset) + " cycles from the decision: " + pass(first) +
+                    " result " + std::to_string(result) + ", expected " + pass(want_first) + " result " +
+                    std::to_string(want_result));
+    }
+  }
+}
+
+TestRegistration clear_bc0("top_link_clear_bc0", test_clear_bc0);
+TestRegistration orbit_len_boundary("top_link_orbit_len", test_orbit_len_boundary);
+TestRegistration orbit_len_playback("top_link_orbit_len_playback", test_orbit_len_playback);
+
+}  // namespace
+
+}  // namespace tb
