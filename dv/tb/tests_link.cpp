@@ -127,8 +127,10 @@ void test_orbit_len_boundary(Bench& bench) {
       bring_up(bench, orbit, [](int lane) { return lane % 5; });
       uint64_t crossing = upcoming(bench, bcn, 9 * 4 + span);
       uint64_t access = read_point(bench, crossing) + offset;
-      // the new length counts for crossing n when A <= R_n - 4, and the lanes follow it
-      bench.lanes().change_orbit(offset <= -4 ? crossing : crossing + 1, length);
+      // the new length counts for crossing n when A <= R_n - 4 and for n + 1 when
+      // A <= R_n + 5, and the lanes follow it
+      uint64_t change = crossing + (offset <= -4 ? 0 : offset <= 5 ? 1 : 2);
+      bench.lanes().change_orbit(change, length);
       bench.apb_at(access, DCT_REG_ORBIT_LEN, true, length);
       bench.run(read_point(bench, crossing) + 8 + 72 + 18 - bench.cycle());
       int seen = frame_bcn(bench, crossing);
