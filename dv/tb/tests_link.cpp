@@ -21,9 +21,8 @@ uint64_t read_point(Bench& bench, uint64_t crossing) { return bench.lanes().base
 
 // First crossing from this one on whose lane BCN is the given value
 uint64_t crossing_with_bcn(Bench& bench, uint64_t from, uint32_t bcn) {
-  uint32_t orbit = bench.lanes().orbit_len();
   uint64_t crossing = from;
-  while (crossing % orbit != bcn) ++crossing;
+  while (bench.lanes().bcn(crossing) != bcn) ++crossing;
   return crossing;
 }
 
