@@ -162,7 +162,7 @@ run took 2,821 s on 8 cores.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of every top-level test, counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in 104 of the 105 entries of `dv/tests.list` in a clean-clone `.ci/run` (full, lite and CORE 8 builds, spy and monitor tests included); `top_spy_reset` on the full build differs after its mid-playback reset (see the known issues) | `make test` |
+| Output frames against the reference model | every frame equal | every frame equal in 104 of the 105 entries of `dv/tests.list` in a clean-clone `.ci/run` (full, lite and CORE 8 builds, spy and monitor tests included); `top_spy_reset` on the full build differed after a reset because the model took the end of the post-reset clear from the first completed transfer, four cycles late for a spy access; with the model counting the clear from the release it passes, run on its own | `make test` |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
@@ -274,7 +274,6 @@ reedsolo and galois check the codec, NumPy the sums.
 
 | Issue | Reason |
 | --- | --- |
-| `top_spy_reset` fails on the full build | after the reset in mid-playback the design locks one orbit before the model does (output headers carry orbit 1 where the model expects 0) and every later frame differs in its orbit and CRC; the CORE 8 entry passes. The likely cause is the two cycles after the post-reset clear in which the design already looks for BC0 and the model does not, which a BC0 header of the running lanes can hit; not confirmed |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage is not measured with the spy and the monitor | `make coverage` was last run in parts before those units and their tests landed, so dct_spy and dct_mon have no coverage figure yet |
