@@ -114,7 +114,9 @@ void test_clear_bc0(Bench& bench) {
 // otherwise. Raising: ORBIT_LEN goes from 16 to 40 while crossing n would wrap
 // to 0, so n gets BCN 16 or 0. The lanes switch to the new length on the
 // crossing the rule gives, so a block that switches on another crossing also
-// fails the BCN check of its lanes there.
+// fails the BCN check of its lanes there. Lane 3 sends bad frames on the three
+// crossings before n, so its loss of alignment is undone exactly when n gets
+// BCN 0 and its BC0 header relocks it.
 void test_orbit_len_boundary(Bench& bench) {
   traffic(bench);
   const int span = 12;
@@ -124,8 +126,11 @@ void test_orbit_len_boundary(Bench& bench) {
     uint32_t length = raise ? kLongOrbit : 21;
     for (int offset = -span; offset <= span; ++offset) {
       bring_up(bench, orbit, [](int lane) { return lane % 5; });
-      uint64_t crossing = upcoming(bench, bcn, 9 * 4 + span);
+      uint64_t crossing = upcoming(bench, bcn, 9 * 6 + span);
       uint64_t access = read_point(bench, crossing) + offset;
+      // lane 3 loses its alignment on crossing n - 1, and only a relock at n undoes the loss
+      const int lane = 3;
+      for (uint64_t k = crossing - 3; k < crossing; ++k) bench.lanes().inject(lane, k, LaneError::kCrc);
       // the new length counts for crossing n when A <= R_n - 4 and for n + 1 when
       // A <= R_n + 5, and the lanes follow it
       uint64_t change = crossing + (offset <= -4 ? 0 : offset <= 5 ? 1 : 2);
@@ -138,9 +143,17 @@ void test_orbit_len_boundary(Bench& bench) {
         bench.error("ORBIT_LEN " + std::to_string(length) + " with access " + std::to_string(offset) +
                     " cycles from R_n: crossing n has BCN " + std::to_string(seen) + ", expected " +
                     std::to_string(want));
+      bool relocked = want == 0;
+      uint32_t lost = DCT_MON_LANE_LOST(bench.read(static_cast<uint16_t>(DCT_REG_MON_LANE(lane))));
+      if (lost != (relocked ? 0u : 1u))
+        bench.error("ORBIT_LEN " + std::to_string(length) + " with access " + std::to_string(offset) +
+                    " cycles from R_n: lane " + std::to_string(lane) + " LOST " + std::to_string(lost) + ", expected " +
+                    (relocked ? "0 after the relock on BCN 0" : "1"));
+      bench.read(DCT_REG_MON_LANE_LOST);
       if (bench.options().verbose)
         bench.note("ORBIT_LEN " + std::to_string(length) + " access R_n" + (offset < 0 ? "" : "+") +
-                   std::to_string(offset) + ": crossing n BCN " + std::to_string(seen));
+                   std::to_string(offset) + ": crossing n BCN " + std::to_string(seen) + ", lane LOST " +
+                   std::to_string(lost));
       bench.read(DCT_REG_BCN);
     }
   }
