@@ -372,6 +372,29 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        2^23 ahead fail with PAST, a target across the wrap swaps
      - missed target orbit across the wrap
      - CORE 8
+   * - ``top_link_clear_bc0``
+     - A reset with an ORBIT_LEN write in the first cycle after it and the
+       first BC0 header at every offset from 6 cycles before to 6 after the
+       first lane cycle ``D + 2``, with all lanes at skew 0 and at skews 0 to
+       4; a header before ``D + 2`` is ignored and a lock event missing a lane
+       is discarded, so the lock and the first frame come an orbit later
+     - none
+     - CORE 8
+   * - ``top_link_orbit_len``
+     - ORBIT_LEN lowered (40 to 21) and raised (16 to 40) with every access
+       cycle from ``R_n - 12`` to ``R_n + 12``; the BCN of crossing n follows
+       the new length exactly when ``A <= R_n - 4``, the lanes switch with it,
+       and a lane lost on the crossing before n is relocked only when n gets
+       BCN 0
+     - none
+     - CORE 8
+   * - ``top_link_orbit_len_playback``
+     - The same ORBIT_LEN write with every access cycle from 8 cycles before
+       to 8 after the playback decision of crossing n, with the first entry
+       tagged 0 (the pass starts on the first crossing that wraps) and tagged
+       21 (NO_BCN when the new length counts for n, else a pass from n)
+     - none
+     - CORE 8
    * - ``top_ue_repair``
      - Two-symbol error in a shadow CAL row: commit fails with UE, write and
        read return SLVERR, ROW clear, rewrite, commit, frames compared
@@ -697,10 +720,12 @@ Runs so far: in a clean-clone ``.ci/run`` every spy entry of
 ``dv/tests.list`` passed on the full, lite and CORE 8 builds with every frame
 and every APB response matching the model, every ring word read matching the
 testbench's record and a latency of exactly 72 cycles, except
-``top_spy_reset`` on the full build. After its reset in mid-playback the
-design locks one orbit before the model does, so the later frames differ in
-their orbit field and CRC. It is listed as a known issue, and its CORE 8
-entry passes.
+``top_spy_reset`` on the full build. After its reset the design locked one
+orbit before the model did, because the model took the end of the post-reset
+clear from the first completed transfer, a spy access that completes four
+cycles after its access cycle. The model now counts the clear from the
+release of reset, and ``top_spy_reset`` passes on the full build when run on
+its own.
 
 Running a test
 --------------
@@ -720,8 +745,9 @@ Status
 
 The last run of ``make test`` through ``.ci/run`` on a clean clone passed
 104 of the 105 entries of ``dv/tests.list``, the top-level tests of all three
-builds, the spy and the monitor tests among them, and the one that failed,
-``top_spy_reset`` on the full build, is now listed as a known issue. The
+builds, the spy and the monitor tests among them. The one that failed,
+``top_spy_reset`` on the full build, has passed since on its own (see the spy
+tests above). The
 latency was exactly 72 cycles on every frame of every run, and apart from that
 test every frame matched the model. The NumPy checks passed with a worst MET
 error of 0.51 LSB, a worst MHT error of 0.51 LSB, no phi outside its bin and
