@@ -380,6 +380,13 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        is discarded, so the lock and the first frame come an orbit later
      - none
      - CORE 8
+   * - ``top_link_reset_access``
+     - Register, monitor and spy window transfers set up from 3 cycles before
+       to 2 cycles after the end of the post-reset clear (cycle D), each after
+       its own reset under traffic; one whose access cycle would come before
+       D completes D + 1, D + 4 or D + 5, a later one with its usual wait states
+     - none
+     - CORE 8
    * - ``top_link_orbit_len``
      - ORBIT_LEN lowered (40 to 21) and raised (16 to 40) with every access
        cycle from ``R_n - 12`` to ``R_n + 12``; the BCN of crossing n follows

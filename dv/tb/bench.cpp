@@ -251,36 +251,34 @@ void Bench::assert_reset() {
   was_locked_ = false;
 }
 
-// The next edge is cycle 0 of the specification's reset timing. The clear is
-// done in cycle D, where the waiting transfer has its access cycle.
-ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
+// The next edge is cycle 0 of the specification's reset timing, and the clear
+// is done in cycle D, where a transfer that waited for it has its access cycle
+void Bench::release_reset() {
   top_->rst_n = 1;
   model_.release_reset();
-  first_access_ = true;
   in_reset_ = false;
-  apb_addr_ = addr;
-  apb_write_ = write;
-  apb_data_ = data;
-  apb_strb_ = 0xF;
-  apb_state_ = ApbState::kSetup;
-  apb_start_ = cycle_;
-  uint64_t start = cycle_;
+  clear_end_ = cycle_ + static_cast<uint64_t>(model_.clear_cycles());
+}
+
+ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t data) {
+  release_reset();
   uint64_t clear = static_cast<uint64_t>(model_.clear_cycles());
-  first_access_at_ = start + clear;
-  run_until([&] { return apb_state_ == ApbState::kDone; }, kApbLimit, "the APB transfer after reset");
-  apb_state_ = ApbState::kIdle;
-  first_access_at_ = 0;
-  if (options_.verbose) note("first APB transfer after reset completed in cycle " + std::to_string(apb_seen_.cycles));
+  ApbSeen seen = apb(addr, write, data);
+  if (options_.verbose) note("first APB transfer after reset completed in cycle " + std::to_string(seen.cycles));
 
   // pready in D + 1 for a register, D + 4 in the monitor window, D + 5 in the spy window
-  uint64_t waits = 1;
-  if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) waits = 4;
-  if (!(addr & 3u) && spy_window(addr) && model_.spy_built()) waits = 5;
+  uint64_t waits = apb_wait_states(addr);
   bool table = !(addr & 3u) && addr >= DCT_WIN_CAL_A;
-  if (table ? apb_seen_.cycles < clear + 1 : apb_seen_.cycles != clear + waits)
-    error("first APB transfer after reset completed in cycle " + std::to_string(apb_seen_.cycles) +
+  if (table ? seen.cycles < clear + 1 : seen.cycles != clear + waits)
+    error("first APB transfer after reset completed in cycle " + std::to_string(seen.cycles) +
           " after the release, expected " + (table ? "no earlier than " : "") + std::to_string(clear + waits));
-  return apb_seen_;
+  return seen;
+}
+
+uint64_t Bench::apb_wait_states(uint16_t addr) const {
+  if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) return 4;
+  if (!(addr & 3u) && spy_window(addr) && model_.spy_built()) return 5;
+  return 1;
 }
 
 void Bench::reset(uint64_t low_cycles) {
@@ -295,6 +293,9 @@ void Bench::reset(uint64_t low_cycles) {
 // APB
 
 ApbSeen Bench::apb(uint16_t addr, bool write, uint32_t data, uint8_t strb) {
+  // a transfer whose access would come before cycle D waits for the clear
+  first_access_at_ = cycle_ + 1 < clear_end_ ? clear_end_ : 0;
+  first_access_ = first_access_at_ != 0;
   apb_addr_ = addr;
   apb_write_ = write;
   apb_data_ = data;
@@ -308,6 +309,7 @@ ApbSeen Bench::apb(uint16_t addr, bool write, uint32_t data, uint8_t strb) {
     std::exit(1);
   }
   apb_state_ = ApbState::kIdle;
+  first_access_at_ = 0;
   return apb_seen_;
 }
 

@@ -63,7 +63,13 @@ class Bench {
   // reset, with an APB transfer issued in the first cycle after it ends
   void reset(uint64_t low_cycles = 5);
   void assert_reset();
+  // rst_n high from the next edge on, which is cycle 0 of the reset timing
+  void release_reset();
   ApbSeen release_reset_with_access(uint16_t addr, bool write, uint32_t data);
+  // cycle D of the last release, in which the post-reset clear is done
+  uint64_t clear_end() const { return clear_end_; }
+  // wait states of a register, monitor or spy window access
+  uint64_t apb_wait_states(uint16_t addr) const;
 
   // APB, every response compared with the model
   ApbSeen apb(uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF);
@@ -171,6 +177,7 @@ class Bench {
   uint8_t apb_strb_ = 0xF;
   uint64_t apb_start_ = 0;
   uint64_t first_access_at_ = 0;  // cycle D of a transfer waiting for the post-reset clear
+  uint64_t clear_end_ = 0;
   ApbSeen apb_seen_{};
   dct::ApbResult last_expected_{};
   bool irq_seen_ = false;

@@ -221,7 +221,45 @@ void test_orbit_len_playback(Bench& bench) {
   }
 }
 
+// Transfers set up from 3 cycles before to 2 after the end of the clear
+//
+// A transfer whose access cycle would come before cycle D takes D as its access
+// cycle, and a later one is served as usual. A register, a monitor and a spy
+// window access are tried at every offset, each after its own reset, while the
+// lanes keep running so that the lock after each reset is compared as well.
+void test_reset_access(Bench& bench) {
+  traffic(bench);
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  const uint16_t addresses[] = {DCT_REG_ORBIT_LEN, DCT_REG_MON_STATUS, DCT_REG_SPY_STATUS};
+  for (uint16_t address : addresses) {
+    for (int offset = -3; offset <= 2; ++offset) {
+      bench.run(static_cast<uint64_t>(pick(bench.rng(), 0, 40)));
+      bench.assert_reset();
+      bench.run(static_cast<uint64_t>(pick(bench.rng(), 1, 6)));
+      bench.release_reset();
+      uint64_t setup = bench.clear_end() + static_cast<uint64_t>(offset);
+      bench.run(setup - bench.cycle());
+      bool write = address == DCT_REG_ORBIT_LEN;
+      ApbSeen seen = bench.apb(address, write, kOrbit);
+      uint64_t access = std::max(setup + 1, bench.clear_end());
+      uint64_t want = access + bench.apb_wait_states(address) - setup;
+      if (seen.cycles != want) {
+        char text[160];
+        std::snprintf(text, sizeof text,
+                      "transfer to 0x%03x set up %d cycles from the end of the clear took %llu cycles, expected %llu",
+                      address, offset, static_cast<unsigned long long>(seen.cycles),
+                      static_cast<unsigned long long>(want));
+        bench.error(text);
+      }
+      if (!write) bench.write(DCT_REG_ORBIT_LEN, kOrbit);
+      bench.wait_lock(3 * kOrbit);
+      bench.run_crossings(14);
+    }
+  }
+}
+
 TestRegistration clear_bc0("top_link_clear_bc0", test_clear_bc0);
+TestRegistration reset_access("top_link_reset_access", test_reset_access);
 TestRegistration orbit_len_boundary("top_link_orbit_len", test_orbit_len_boundary);
 TestRegistration orbit_len_playback("top_link_orbit_len_playback", test_orbit_len_playback);
 
