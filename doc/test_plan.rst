@@ -99,6 +99,16 @@ testbench watches every row with a correctable upset in the SRAM models and
 tells the model in the cycle its write-back lands, so that the datapath reads
 before it, WB_DONE and WB_DROPPED are known.
 
+Several rows of one position may wait for its write-back register at once.
+Each row is written back once per upset, and a correction that is taken and
+later replaced or discarded counts as dropped, so the model can still count
+every offer after the first of a row as dropped. Only the cycle of a drop is
+open then, since the drop may belong to an earlier offer than the model
+assumes, and the range the model gives covers it. The scrubber, however, may
+find such a row more than once, because its first scrub correction can be
+dropped while the other row is pending, so the model no longer caps those
+scrub finds at one.
+
 The monitor tests were run at CORE 8 (every test, several seeds each) and in
 the full build (every test once, with the seeds of ``dv/tests.list``), all
 passing. They were not run in the build without e/gamma and spy, whose
@@ -524,6 +534,18 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        row and counts it once
      - none
      - full, lite
+   * - ``top_wb_two_upsets``
+     - Two upsets waiting for one write-back register: two active CAL rows
+       of one position, an active and a shadow CAL row of one position (the
+       banks share the register), and two shadow JET rows found only by the
+       scrubber; then the replace rule, where row a is upset again in the
+       cycle its write-back is seen, together with a later row b of the same
+       SRAM, and b must be written back first. Every round ends with the
+       check that corrected datapath and scrub reads equal WB_DONE plus
+       WB_DROPPED, and monitor counters are read against the model
+       throughout (3 rounds)
+     - none
+     - CORE 8
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

@@ -106,6 +106,12 @@ void MonModel::sram_written(int sram) {
   }
 }
 
+void MonModel::contend(int sram, int row) {
+  for (MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) exposure.contended = true;
+  }
+}
+
 void MonModel::disturb(int table, int position, uint64_t early, uint64_t late) {
   disturbances_.push_back({table, position, early, late});
 }
@@ -207,7 +213,7 @@ MonRange MonModel::exposure_visits(const MonExposure& exposure, uint64_t cut, ui
   visits.high = (reads.high + cycle - 1) / cycle;
   bool whole = first <= exposure.start && exposure.end != UINT64_MAX && last + 1 >= exposure.end;
   if (exposure.scrub_found && whole) visits.low = std::max<uint64_t>(visits.low, 1);
-  if (!exposure.uncorrectable && !exposure.written && exposure.end != UINT64_MAX)
+  if (!exposure.uncorrectable && !exposure.written && !exposure.contended && exposure.end != UINT64_MAX)
     visits.high = std::min<uint64_t>(visits.high, 1);
   visits.high = std::max(visits.high, visits.low);
   return visits;
@@ -523,7 +529,11 @@ void DctModel::mon_memory_read(int table, int bank, int kind, bool uncorrectable
 }
 
 // A datapath read of an upset row: counted, and offered for write-back. Only
-// the first offer of an episode can be taken, later ones are dropped.
+// the first offer of an episode is taken as open, later ones count as dropped.
+// With other rows waiting in the same register a later offer may be the one
+// taken instead, but a row is written back once per episode, and a correction
+// that is taken and then replaced or discarded counts as dropped too, so the
+// count is right and only its drops may come earlier than the model places them.
 void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_t early, uint64_t late, bool optional) {
   Row data, fixed;
   codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
@@ -567,6 +577,16 @@ void DctModel::mon_flip(int sram, int row) {
   if (exposure.uncorrectable) {
     awaiting_.erase({sram, row});
   } else {
+    // A second row waiting for the write-back register of a position (both
+    // banks share it) can have its scrub corrections dropped while the other
+    // row is pending, so the scrubber may find it more than once.
+    for (const auto& other : awaiting_) {
+      if (other == std::make_pair(sram, row) || (other.first < kSramJetA) != (sram < kSramJetA) ||
+          other.first % 32 != sram % 32)
+        continue;
+      mon_.contend(other.first, other.second);
+      mon_.contend(sram, row);
+    }
     awaiting_.insert({sram, row});
     episodes_.erase({sram, row});
   }

@@ -80,6 +80,7 @@ struct MonExposure {
   int rows = 8;  // rows of the position, each scrubbed once in 2*rows scrub reads
   bool scrub_found = false;  // the repair can only have come from a scrub read
   bool written = false;      // its SRAM was written meanwhile, so a correction may have been dropped
+  bool contended = false;    // another row of its position waited for write-back meanwhile
 };
 
 class MonModel {
@@ -91,6 +92,7 @@ class MonModel {
   void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
   bool exposed(int sram, int row) const;
   void sram_written(int sram);
+  void contend(int sram, int row);
   const std::vector<MonExposure>& exposures() const { return exposures_; }
   void phase8(uint64_t cycle);
   const std::vector<uint64_t>& phase8_starts() const { return phase8_; }

@@ -290,7 +290,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The cycle in which a new ORBIT_LEN applies is not specified | the RTL takes it when word 8 of the previous crossing is in the alignment register, the model when word 0 reaches the alignment point; a write right at a crossing boundary may differ by one cycle, and a write in the 3 cycles before a playback decision can make the spy predict the wrong BCN for that decision |
 | The first cycle whose lane words are used after the post-reset clear is not stated exactly | the RTL starts looking for BC0 two cycles before the model does; tests keep BC0 headers away from the end of the clear |
 | The old `wb_dropped` field of `mem_mon_event` is 5 bits | a bank clear that drops corrections in more than 31 slices in one cycle would wrap it; only the memory unit testbench reads that field, and the monitor counts from `mem_mon_counts` |
-| Two pending upsets in one SRAM position are not tested at the top level | the monitor model assumes one pending upset per position, so the write-back replace rule is covered only by the memory unit tests |
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
