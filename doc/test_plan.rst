@@ -109,6 +109,29 @@ find such a row more than once, because its first scrub correction can be
 dropped while the other row is pending, so the model no longer caps those
 scrub finds at one.
 
+Two more times are open to the model and are handled the same way. While a
+checksum walk runs, its end is known only once CFG_STATUS shows it, so the
+RESULT counters of MISMATCH, UE and PAST and COMMIT_FAILED may already
+count until then. The spy's strobes to the monitor (TRIGGERED, FROZEN and
+the two playback ends) are placed from three cycles before to one cycle
+after the cycle in which SPY_STATUS shows the change, because the
+specification gives the latter but not the strobe's own cycle.
+
+``top_stress`` keeps its stimulus inside what the model can follow, and
+each limit is written in the test. A LANE_MASK write is placed in the middle
+of a crossing, because a write near phase 8 may apply to either crossing.
+Playback uses only entries of the last capture, because other entries hold
+undefined data. No shadow row gets an upset while a checksum walk runs, the
+testbench polls CFG_STATUS closely until the walk ends, and commit targets
+are the current orbit or at least three orbits ahead, because the model
+settles the walk only when the testbench reports its end. The
+uncorrectable-row and failed-commit spy triggers stay off, because their
+event cycles must be reported to the model from outside. Resets are
+released so that the post-reset clear ends in mid-orbit, and ORBIT_LEN is
+written only right after a reset, because the first cycle of BC0 search
+after the clear and the cycle in which a new ORBIT_LEN applies are still
+being settled.
+
 The monitor tests were run at CORE 8 (every test, several seeds each) and in
 the full build (every test once, with the seeds of ``dv/tests.list``), all
 passing. They were not run in the build without e/gamma and spy, whose
@@ -544,6 +567,35 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        check that corrected datapath and scrub reads equal WB_DONE plus
        WB_DROPPED, and monitor counters are read against the model
        throughout (3 rounds)
+     - none
+     - CORE 8
+   * - ``top_walk_after_ue``
+     - A commit over an uncorrectable CAL shadow row and two corrected JET
+       shadow rows, then one over the corrected rows alone; the walk must
+       count the JET corrections in MEM_CORR of the APB kind both times
+     - none
+     - CORE 8
+   * - ``top_stress``
+     - Everything at once for 600 rounds on a fixed seed: physics, random
+       occupancy and saturated crossings on every lane; bad frames of every
+       kind on up to every lane, garbage runs that unalign a lane until the
+       next BC0 crossing, slips up to skew 4 and LANE_MASK; upsets by
+       physical bit in both tables and banks (single, adjacent double across
+       and down, 3-bit lines and L shapes, so some rows turn uncorrectable and
+       are cleared once they reach the shadow); table writes and reads of
+       both tables and banks; commits at random orbits with right and wrong
+       checksums and past targets; rollbacks; spy ARM with lane triggers,
+       TRIGGER, STOP, playback of captured entries on random lanes and ring
+       window reads; W1C, ENABLE and MON_CLEAR writes and a monitor read
+       every round; and two resets in mid-traffic, each with an APB write in
+       the first cycle after it. Every frame, every APB response and ``irq``
+       are compared with the model, and latency is counted by the testbench.
+       The test prints the last 24 actions before an error
+     - none
+     - CORE 8
+   * - ``top_spy_stop_last``
+     - STOP with access cycle ``R_L + 2`` to ``R_L + 8`` of the only played
+       crossing of a pass; RESULT must be STOPPED before ``R_L + 8``
      - none
      - CORE 8
    * - ``numpy_window``

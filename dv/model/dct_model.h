@@ -313,7 +313,10 @@ class DctModel {
   void mon_tagged(const Pending& pending);
   void mon_walk(int bank, uint64_t early, uint64_t late, bool partial);
   void mon_result(uint32_t code, uint64_t early, uint64_t late);
+  void mon_walk_open(uint64_t accept);
+  void mon_walk_settled();
   void mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge);
+  void mon_spy_event(int bit, uint64_t shown);
   void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge);
   int mon_table_row(uint16_t addr, int& sram, int& index) const;
   bool mon_clear_target(uint32_t value, int& sram, int& index) const;

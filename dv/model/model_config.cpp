@@ -272,6 +272,7 @@ void DctModel::swap_banks(bool by_commit) {
 
 void DctModel::commit_evaluate(uint64_t late) {
   walk_reported_ = true;
+  mon_walk_settled();
   bool ue = false;
   uint32_t crc = walk_crc(1 - bank_.active, ue);
   mon_walk(1 - bank_.active, pending_since_, late, false);
@@ -289,6 +290,7 @@ void DctModel::commit_evaluate(uint64_t late) {
 }
 
 void DctModel::commit_finish(uint32_t result, uint64_t late) {
+  mon_walk_settled();
   // a walk that has started runs to its end, one that still waits for the drain may never start
   if (commit_ == CommitState::kWalking && !walk_reported_)
     mon_walk(1 - bank_.active, pending_since_, now_ + 9 * 60, bank_in_use(1 - bank_.active));
@@ -512,6 +514,7 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
         commit_uncertain_ = false;
         commit_accept_orbit_ = cal_orbit_;
         config_changed_ = edge;
+        mon_walk_open(edge);
       } else if (command == DCT_CFG_CTRL_CANCEL) {
         if (!commit_pending && !bank_.rollback_pending) return error_response();
         commit_finish(kResultCancelled);

@@ -72,6 +72,11 @@ void MonModel::add(const MonEvent& event) {
   live_.push_back(copy);
 }
 
+void MonModel::withdraw(int tag) {
+  live_.erase(std::remove_if(live_.begin(), live_.end(), [tag](const MonEvent& event) { return event.tag == tag; }),
+              live_.end());
+}
+
 void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
   for (MonExposure& exposure : exposures_) {
     if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
@@ -796,6 +801,23 @@ void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
   }
 }
 
+// While the checksum walk runs, the model does not know when it ends, so a
+// failed result (MISMATCH, UE or PAST) may already show. Placeholders keep
+// those counters and COMMIT_FAILED open until the testbench reports the walk.
+void DctModel::mon_walk_open(uint64_t accept) {
+  for (uint32_t code = 2; code <= 4; ++code) {
+    MonEvent event;
+    event.counter = kMonResult + static_cast<int>(code);
+    event.early = accept;
+    event.late = UINT64_MAX / 2;
+    event.optional = true;
+    event.tag = kMonWalkTag;
+    mon_.add(event);
+  }
+}
+
+void DctModel::mon_walk_settled() { mon_.withdraw(kMonWalkTag); }
+
 void DctModel::mon_result(uint32_t code, uint64_t early, uint64_t late) {
   MonEvent event;
   event.counter = kMonResult + static_cast<int>(code);
@@ -869,6 +891,18 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
   }
   mon_slverr(result, seen_slverr, edge);
   return result;
+}
+
+// A spy strobe. The specification gives the cycle from which SPY_STATUS shows
+// the change but not the strobe's own cycle, so it is placed a few cycles
+// around it. A state of several possible spy states may not be the real one.
+void DctModel::mon_spy_event(int bit, uint64_t shown) {
+  MonEvent event;
+  event.bit = bit;
+  event.early = before(shown, 3);
+  event.late = shown + 1;
+  event.optional = spy_.size() > 1 || !spy_windows_.empty();
+  mon_.add(event);
 }
 
 void DctModel::mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge) {

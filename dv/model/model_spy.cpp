@@ -196,6 +196,7 @@ void DctModel::spy_tick(SpyState& spy) {
   if (spy.freeze_pending && t >= spy.freeze_at) {
     spy.freeze_pending = false;
     spy.frozen = true;
+    mon_spy_event(kMonSpyFrozenBit, spy.freeze_at);
     spy.capture_busy = false;
   }
   if (spy.starting && t >= spy.start_at) {
@@ -209,6 +210,7 @@ void DctModel::spy_tick(SpyState& spy) {
     spy.waiting = false;
     spy.playing = false;
     spy.result = spy.end_result;
+    mon_spy_event(spy.end_result <= DCT_PLAY_RESULT_STOPPED ? kMonPlaybackDoneBit : kMonPlaybackErrorBit, spy.end_at);
   }
 
   // output words of a captured or played crossing, R + 80 to R + 88
@@ -252,6 +254,7 @@ void DctModel::spy_trigger(SpyState& spy, uint64_t cycle) {
     spy.after_trigger = 0;
     if (post_count(spy) == 0) spy.current.last = true;
     spy.trigger_shown = cycle + 2;
+    mon_spy_event(kMonSpyTriggeredBit, spy.trigger_shown);
   } else {
     spy.trigger_pending = true;
   }
@@ -280,6 +283,7 @@ void DctModel::spy_capture_start(SpyState& spy, uint64_t r_cycle, uint32_t bcn) 
     spy.after_trigger = 0;
     if (post_count(spy) == 0) crossing.last = true;
     spy.trigger_shown = r_cycle + 2;
+    mon_spy_event(kMonSpyTriggeredBit, spy.trigger_shown);
   } else if (spy.triggered) {
     if (++spy.after_trigger == post_count(spy)) crossing.last = true;
   }
@@ -577,6 +581,8 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
       if (playback) {
         if (spy.playing || spy.starting) {
           spy.last_pass = true;
+          // the last crossing of the pass has started, so its end is already set
+          if (spy.end_pending && spy.end_result == DCT_PLAY_RESULT_DONE) spy.end_result = DCT_PLAY_RESULT_STOPPED;
         } else {
           spy_end_play(spy, t + 1, DCT_PLAY_RESULT_STOPPED);
         }

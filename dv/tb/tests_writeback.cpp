@@ -160,7 +160,48 @@ void test_wb_two_upsets(Bench& bench) {
   bench.run_crossings(10);
 }
 
+// The checksum walk reads every shadow row once, also after an uncorrectable
+// row, so corrected JET rows behind an uncorrectable CAL row are counted, and
+// so are they in a walk without one
+void test_walk_after_ue(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  configure(bench, unity_config(core));
+  bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the drain");
+  for (int round = 0; round < 2; ++round) {
+    int shadow = bench.shadow_bank();
+    int cal = (shadow ? dct::kSramCalB : dct::kSramCalA) + pick(rng, 0, bench.model().cal_positions() - 1);
+    int jet = (shadow ? dct::kSramJetB : dct::kSramJetA) + pick(rng, 0, 1);
+    int jet_rows = core * 4;
+    uint16_t corrected = static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(1, shadow, 2));
+    uint32_t before = bench.read(corrected);
+    bool with_ue = round == 0;
+    if (with_ue) make_uncorrectable(bench, cal, pick(rng, 0, 7));
+    int first = pick(rng, 0, jet_rows - 1);
+    bench.flip(jet, first, 9 * pick(rng, 0, 27) + pick(rng, 0, 8));
+    bench.flip(jet, (first + 1 + pick(rng, 0, jet_rows - 2)) % jet_rows, 9 * pick(rng, 0, 27) + pick(rng, 0, 8));
+    uint32_t result = bench.commit(9, false);
+    if (result != (with_ue ? DCT_RESULT_UE : DCT_RESULT_OK))
+      bench.error("commit " + std::string(with_ue ? "over an uncorrectable shadow row" : "over corrected rows") +
+                  " ended with " + std::to_string(result));
+    uint32_t after = bench.read(corrected);
+    std::printf("round %d: MEM_CORR JET bank %d APB %u -> %u\n", round, shadow, before, after);
+    if (with_ue) {
+      bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_BANK | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0));
+      bench.run_crossings(4);
+      Config config = unity_config(core);
+      config.params.epoch = static_cast<uint32_t>(0x30 + round);
+      configure(bench, config);
+    }
+    bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the drain");
+  }
+  bench.run_crossings(10);
+}
+
 TestRegistration wb_two_upsets_test("top_wb_two_upsets", test_wb_two_upsets);
+TestRegistration walk_after_ue_test("top_walk_after_ue", test_walk_after_ue);
 
 }  // namespace
 

@@ -1,0 +1,585 @@
+// Combined random stress of dct_top: lanes, APB, upsets and resets in one run
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <deque>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "bench.h"
+#include "scenario.h"
+#include "stimulus.h"
+
+namespace tb {
+
+namespace {
+
+constexpr size_t kLogDepth = 24;
+constexpr int kLogDumps = 4;
+
+// Stimulus history, printed when a round adds an error
+class StimulusLog {
+ public:
+  explicit StimulusLog(Bench& bench) : bench_(bench) {}
+  void add(const std::string& text) {
+    entries_.emplace_back(bench_.cycle(), text);
+    while (entries_.size() > kLogDepth) entries_.pop_front();
+  }
+  void check() {
+    if (bench_.errors() == errors_) return;
+    errors_ = bench_.errors();
+    if (dumps_++ >= kLogDumps) return;
+    std::printf("stimulus before the error above (cycle: action), seed %" PRIu64 ":\n", bench_.options().seed);
+    for (const auto& [cycle, text] : entries_) std::printf("  %" PRIu64 ": %s\n", cycle, text.c_str());
+  }
+
+ private:
+  Bench& bench_;
+  std::deque<std::pair<uint64_t, std::string>> entries_;
+  int errors_ = 0;
+  int dumps_ = 0;
+};
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+class Stress {
+ public:
+  explicit Stress(Bench& bench)
+      : bench_(bench), rng_(bench.rng()), log_(bench), core_(bench.core()), lanes_(bench.lanes().lanes()) {}
+
+  void run(int rounds, int resets);
+
+ private:
+  uint64_t crossing_now() const { return (bench_.cycle() - bench_.lanes().base()) / 9; }
+  bool config_frozen() const { return bench_.model().commit_uncertain(); }
+  int sram_of(int table, int bank, int position) const {
+    return (table ? (bank ? dct::kSramJetB : dct::kSramJetA) : (bank ? dct::kSramCalB : dct::kSramCalA)) + position;
+  }
+  bool clean(int sram, int row) const;
+
+  void lane_errors();
+  void lane_slip();
+  void lane_mask();
+  void upset();
+  void table_write();
+  void table_read();
+  void commit();
+  void rollback();
+  void spy();
+  void monitor();
+  void poll();
+  void clean_uncorrectable();
+  void mid_traffic_reset();
+
+  Bench& bench_;
+  std::mt19937_64& rng_;
+  StimulusLog log_;
+  int core_;
+  int lanes_;
+  bool commit_pending_ = false;
+  bool walk_seen_ = false;
+  int commit_shadow_ = 0;
+  bool rollback_pending_ = false;
+  uint64_t mask_ = 0;
+  std::set<std::pair<int, int>> uncorrectable_;
+  int commits_ = 0, swaps_ = 0, upsets_ = 0, resets_ = 0, plays_ = 0, captures_ = 0;
+};
+
+bool Stress::clean(int sram, int row) const {
+  if (!bench_.model().row_is_clean(sram, row)) return false;
+  for (const auto& key : bench_.model().rows_awaiting_repair()) {
+    if (key.first == sram && key.second == row) return false;
+  }
+  return true;
+}
+
+// Bad frames of every kind, and runs of garbage that unalign a lane until the
+// next BC0 crossing relocks it
+void Stress::lane_errors() {
+  static const LaneError kinds[] = {LaneError::kCrc,      LaneError::kMarker,     LaneError::kBcn,
+                                    LaneError::kLaneId,   LaneError::kValidDrop,  LaneError::kBc0Wrong,
+                                    LaneError::kBc0Missing, LaneError::kGarbage};
+  LaneDriver& driver = bench_.lanes();
+  uint64_t first = crossing_now() + 3 + pick(rng_, 0, 8);
+  if (rng_() % 4 == 0) {
+    int lane = pick(rng_, 0, lanes_ - 1);
+    int length = pick(rng_, 3, 6);
+    for (int k = 0; k < length; ++k) driver.inject(lane, first + k, LaneError::kGarbage);
+    log_.add("lane " + std::to_string(lane) + " garbage in crossings " + std::to_string(first) + " to " +
+             std::to_string(first + length - 1));
+    return;
+  }
+  int count = pick(rng_, 1, lanes_);
+  std::string text = "lane errors in crossing " + std::to_string(first) + ":";
+  for (int n = 0; n < count; ++n) {
+    int lane = pick(rng_, 0, lanes_ - 1);
+    int kind = static_cast<int>(rng_() % 8);
+    driver.inject(lane, first, kinds[kind]);
+    text += " " + std::to_string(lane) + "/" + std::to_string(kind);
+  }
+  log_.add(text);
+}
+
+// The lane arrives one or more words later from a future crossing on, within
+// the deskew range, and follows at the next BC0 crossing
+void Stress::lane_slip() {
+  LaneDriver& driver = bench_.lanes();
+  int lane = pick(rng_, 1, lanes_ - 1);
+  uint64_t at = crossing_now() + 3 + pick(rng_, 0, 20);
+  int skew = driver.skew_at(lane, at + 40);
+  if (skew >= 4) return;
+  int to = pick(rng_, skew + 1, 4);
+  driver.slip(lane, at, to);
+  log_.add("lane " + std::to_string(lane) + " slips from skew " + std::to_string(skew) + " to " + std::to_string(to) +
+           " at crossing " + std::to_string(at));
+}
+
+void Stress::lane_mask() {
+  if (mask_ && rng_() % 2) {
+    mask_ = 0;
+  } else {
+    mask_ = 0;
+    for (int n = pick(rng_, 1, 3); n > 0; --n) mask_ |= uint64_t{1} << pick(rng_, 0, lanes_ - 1);
+  }
+  // LANE_MASK is sampled in the phase 8 before a phase 0, and a write that
+  // completes within a few cycles of it may apply to either crossing, so the
+  // write is placed in the middle of a crossing.
+  uint64_t phase8 = bench_.model_base() + bench_.model().last_phase8();
+  uint64_t access = phase8 + 4;
+  while (access < bench_.cycle() + 2) access += 9;
+  bench_.apb_at(access, DCT_REG_LANE_MASK_LO, true, static_cast<uint32_t>(mask_));
+  log_.add("LANE_MASK " + hex32(static_cast<uint32_t>(mask_)));
+}
+
+// Upsets by physical bit: single, horizontally or vertically adjacent double,
+// and 3-bit clusters (a line of three across or down, or an L). Bits 255:252
+// are left alone because no code covers them. Every row touched must be clean.
+void Stress::upset() {
+  int table = rng_() % 3 == 0 ? 1 : 0;
+  int bank = pick(rng_, 0, 1);
+  // The model does not time the reads of the checksum walk and settles the walk
+  // only when CFG_STATUS shows its end, so the shadow gets no upset while it runs.
+  if (commit_pending_ && !walk_seen_ && bank == bench_.shadow_bank()) bank = 1 - bank;
+  int position = table ? pick(rng_, 0, 1) : pick(rng_, 0, bench_.model().cal_positions() - 1);
+  int sram = sram_of(table, bank, position);
+  int rows = table ? core_ * 4 : 8;
+  int shape = pick(rng_, 0, 6);
+  // cells as (row offset, bit offset)
+  std::vector<std::pair<int, int>> cells;
+  switch (shape) {
+    case 0:
+    case 1:
+      cells = {{0, 0}};
+      break;
+    case 2:
+      cells = {{0, 0}, {0, 1}};
+      break;
+    case 3:
+      cells = {{0, 0}, {1, 0}};
+      break;
+    case 4:
+      cells = {{0, 0}, {0, 1}, {0, 2}};
+      break;
+    case 5:
+      cells = {{0, 0}, {1, 0}, {2, 0}};
+      break;
+    default:
+      cells = {{0, 0}, {0, 1}, {1, static_cast<int>(rng_() % 2)}};
+      break;
+  }
+  int row = pick(rng_, 0, rows - 3);
+  int bit = pick(rng_, 0, 249);
+  std::set<int> touched;
+  for (const auto& cell : cells) touched.insert(row + cell.first);
+  for (int r : touched) {
+    if (!clean(sram, r)) return;
+  }
+  // an uncorrectable row in the active bank stays until a swap makes it the
+  // shadow, so they are kept rare
+  if (shape >= 4 && bank == bench_.model().active_bank() && rng_() % 4) return;
+  std::string text = "upset shape " + std::to_string(shape) + " SRAM " + std::to_string(sram) + ":";
+  for (const auto& cell : cells) {
+    bench_.flip(sram, row + cell.first, bit + cell.second);
+    text += " " + std::to_string(row + cell.first) + "." + std::to_string(bit + cell.second);
+  }
+  for (int r : touched) {
+    if (!bench_.model().row_is_clean(sram, r)) {
+      bool waits = false;
+      for (const auto& key : bench_.model().rows_awaiting_repair()) waits |= key.first == sram && key.second == r;
+      if (!waits) {
+        uncorrectable_.insert({sram, r});
+        text += " (row " + std::to_string(r) + " uncorrectable)";
+      }
+    }
+  }
+  ++upsets_;
+  log_.add(text);
+}
+
+void Stress::table_write() {
+  if (config_frozen()) return;
+  int table = pick(rng_, 0, 1);
+  int bank = rng_() % 4 == 0 ? bench_.model().active_bank() : bench_.shadow_bank();
+  int row = pick(rng_, 0, bench_.model().table_rows(table) - 1);
+  int word = pick(rng_, 0, rng_() % 8 == 0 ? 7 : 6);
+  uint16_t address = static_cast<uint16_t>((table ? DCT_WIN_JET(bank) : DCT_WIN_CAL(bank)) + 32 * row + 4 * word);
+  uint32_t data = static_cast<uint32_t>(rng_());
+  auto strobe = static_cast<uint8_t>(pick(rng_, 1, 15));
+  ApbSeen seen = bench_.apb(address, true, data, strobe);
+  log_.add("table write " + hex32(address) + " = " + hex32(data) + " strobe " + std::to_string(strobe) +
+           (seen.slverr ? " SLVERR" : ""));
+  int sram, index;
+  bench_.model().table_location(table, bank, row, sram, index);
+  if (!seen.slverr) uncorrectable_.erase({sram, index});
+}
+
+void Stress::table_read() {
+  int table = pick(rng_, 0, 1);
+  int bank = pick(rng_, 0, 1);
+  int row = pick(rng_, 0, bench_.model().table_rows(table) - 1);
+  int word = pick(rng_, 0, 6);
+  uint16_t address = static_cast<uint16_t>((table ? DCT_WIN_JET(bank) : DCT_WIN_CAL(bank)) + 32 * row + 4 * word);
+  ApbSeen seen = bench_.apb(address, false);
+  log_.add("table read " + hex32(address) + " = " + hex32(seen.rdata) + (seen.slverr ? " SLVERR" : ""));
+}
+
+// A commit at a random future orbit, sometimes with a wrong checksum or a
+// target already past, left running while the rest goes on
+void Stress::commit() {
+  if (commit_pending_ || rollback_pending_ || config_frozen()) return;
+  int shadow = bench_.shadow_bank();
+  dct::Params params = random_params(rng_);
+  for (int w = 0; w < 9; ++w) {
+    if (w == 0 || rng_() % 3 == 0) bench_.write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * w), params.word(w));
+  }
+  bool ue = false;
+  uint32_t crc = bench_.model().walk_crc(shadow, ue);
+  bool wrong = rng_() % 8 == 0;
+  if (wrong) crc ^= 1u << pick(rng_, 0, 31);
+  uint32_t orbit = bench_.read(DCT_REG_ORBIT);
+  // With no other table traffic the walk takes about 17 crossings, a little
+  // over one orbit of 16. The model learns of its end only from CFG_STATUS, so
+  // a target is either the current orbit (always past at the end of the walk)
+  // or at least three orbits ahead, never one the walk could end next to.
+  int ahead = rng_() % 10 == 0 ? 0 : pick(rng_, 3, 12);
+  bench_.write(DCT_REG_COMMIT_CRC, crc);
+  bench_.write(DCT_REG_COMMIT_ORBIT, (orbit + static_cast<uint32_t>(ahead)) & 0xFFFFFF);
+  ApbSeen seen = bench_.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+  log_.add("COMMIT to orbit " + std::to_string(orbit) + " + " + std::to_string(ahead) + (wrong ? " wrong CRC" : "") +
+           (ue ? " shadow uncorrectable" : "") + (seen.slverr ? " SLVERR" : ""));
+  if (seen.slverr) return;
+  commit_pending_ = true;
+  walk_seen_ = false;
+  commit_shadow_ = shadow;
+  ++commits_;
+
+  // The model arms the commit only when the testbench reports the end of the
+  // walk, so CFG_STATUS is polled closely until then, well before any target.
+  bench_.run_until(
+      [&] {
+        poll();
+        if (!walk_seen_) bench_.run(static_cast<uint64_t>(pick(rng_, 0, 6)));
+        return walk_seen_ || !commit_pending_;
+      },
+      9 * 200, "the end of the checksum walk");
+}
+
+void Stress::rollback() {
+  if (commit_pending_ || rollback_pending_ || config_frozen()) return;
+  ApbSeen seen = bench_.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+  log_.add(std::string("ROLLBACK") + (seen.slverr ? " SLVERR" : ""));
+  if (!seen.slverr) rollback_pending_ = true;
+}
+
+// Spy: arm with lane triggers, trigger, stop, play stored crossings, and read
+// the ring window while idle. The uncorrectable-row and failed-commit trigger
+// sources stay off, because the model needs their event cycles reported
+// from outside and cannot time them here.
+void Stress::spy() {
+  uint32_t status = bench_.read(DCT_REG_SPY_STATUS);
+  bool armed = status & DCT_SPY_STATUS_ARMED;
+  bool playing = status & (DCT_SPY_STATUS_PLAYING | DCT_SPY_STATUS_WAITING);
+  bool busy = status & DCT_SPY_STATUS_BUSY;
+  if (armed) {
+    uint32_t command = rng_() % 3 ? DCT_SPY_CTRL_TRIGGER : DCT_SPY_CTRL_STOP;
+    bench_.write(DCT_REG_SPY_CTRL, command);
+    log_.add(command == DCT_SPY_CTRL_TRIGGER ? "spy TRIGGER" : "spy STOP");
+    return;
+  }
+  if (playing) {
+    if (rng_() % 3 == 0) {
+      bench_.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_STOP);
+      log_.add("spy STOP during playback");
+    }
+    return;
+  }
+  if (busy) {
+    bench_.apb(DCT_REG_SPY_DATA_LO, false);
+    log_.add("spy window read while busy");
+    return;
+  }
+  switch (rng_() % 4) {
+    case 0: {
+      uint32_t config = DCT_SPY_CONFIG_POST_COUNT(pick(rng_, 0, 63));
+      if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_ERROR;
+      if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_LOST;
+      bench_.write(DCT_REG_SPY_CONFIG, config);
+      bench_.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM);
+      log_.add("spy ARM, SPY_CONFIG " + hex32(config));
+      ++captures_;
+      break;
+    }
+    case 1: {
+      // Ring entries hold undefined data until a capture writes them, so only
+      // entries of the last capture are played.
+      uint32_t position = bench_.read(DCT_REG_SPY_POSITION);
+      int filled = static_cast<int>(DCT_SPY_POSITION_FILLED(position));
+      int oldest = static_cast<int>(DCT_SPY_POSITION_OLDEST(position));
+      if (filled == 0) break;
+      int offset = pick(rng_, 0, filled - 1);
+      int length = pick(rng_, 1, std::min(12, filled - offset));
+      uint64_t lanes = 0;
+      for (int l = 0; l < lanes_; ++l) lanes |= uint64_t(rng_() % 2) << l;
+      uint32_t play = DCT_SPY_PLAY_FIRST((oldest + offset) % 64) | DCT_SPY_PLAY_LENGTH(length);
+      if (rng_() % 2) play |= DCT_SPY_PLAY_CAPTURE_OUT;
+      if (rng_() % 4 == 0) play |= DCT_SPY_PLAY_LOOP;
+      bench_.write(DCT_REG_SPY_PLAY, play);
+      bench_.write(DCT_REG_PLAY_LANES_LO, static_cast<uint32_t>(lanes));
+      bench_.write(DCT_REG_PLAY_LANES_HI, static_cast<uint32_t>(lanes >> 32));
+      bench_.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
+      log_.add("spy PLAY " + hex32(play) + " lanes " + hex32(static_cast<uint32_t>(lanes)));
+      ++plays_;
+      break;
+    }
+    default: {
+      uint32_t ring = pick(rng_, 0, 1);
+      uint32_t address = DCT_SPY_ADDR(ring, pick(rng_, 0, 63), pick(rng_, 0, 8), ring ? pick(rng_, 0, 1) : pick(rng_, 0, lanes_ - 1));
+      bench_.write(DCT_REG_SPY_ADDR, address);
+      static const uint16_t reads[] = {DCT_REG_SPY_DATA_LO, DCT_REG_SPY_DATA_HI, DCT_REG_SPY_DATA_VALID, DCT_REG_SPY_TAG,
+                                       DCT_REG_SPY_POSITION};
+      for (int n = pick(rng_, 1, 4); n > 0; --n) bench_.read(reads[rng_() % 5]);
+      log_.add("spy window reads at SPY_ADDR " + hex32(address));
+      break;
+    }
+  }
+}
+
+void Stress::monitor() {
+  switch (rng_() % 6) {
+    case 0:
+      bench_.write(DCT_REG_MON_STATUS, static_cast<uint32_t>(rng_()), static_cast<uint8_t>(pick(rng_, 1, 15)));
+      log_.add("MON_STATUS W1C");
+      break;
+    case 1:
+      bench_.write(DCT_REG_MON_ENABLE, static_cast<uint32_t>(rng_()), static_cast<uint8_t>(pick(rng_, 1, 15)));
+      log_.add("MON_ENABLE write");
+      break;
+    case 2:
+      if (rng_() % 4 == 0) {
+        bench_.write(DCT_REG_MON_CLEAR, DCT_MON_CLEAR_COUNTERS);
+        log_.add("MON_CLEAR");
+      }
+      break;
+    default:
+      bench_.read(rng_() % 2 ? DCT_REG_MON_STATUS : DCT_REG_MON_PENDING);
+      bench_.read(static_cast<uint16_t>(DCT_REG_MON_LANE(pick(rng_, 0, lanes_ - 1))));
+      break;
+  }
+}
+
+// Commit and rollback progress, read from CFG_STATUS as software would
+void Stress::poll() {
+  if (!commit_pending_ && !rollback_pending_) return;
+  uint32_t status = bench_.status();
+  if (rollback_pending_ && (status & DCT_CFG_STATUS_ROLLBACK_PENDING)) return;
+  bool busy = status & DCT_CFG_STATUS_BUSY;
+  if (commit_pending_ && !walk_seen_ && (!busy || (status & DCT_CFG_STATUS_ARMED))) {
+    bench_.model().walk_done();
+    walk_seen_ = true;
+  }
+  if (busy) return;
+  bool swapped = (status & DCT_CFG_STATUS_ACTIVE) == static_cast<uint32_t>(commit_shadow_);
+  if (commit_pending_ && bench_.model().commit_uncertain()) bench_.model().resolve_commit(swapped);
+  uint32_t result = DCT_CFG_STATUS_RESULT(status);
+  if (commit_pending_ && result == DCT_RESULT_OK) ++swaps_;
+  log_.add(std::string(commit_pending_ ? "commit" : "rollback") + " ended with RESULT " + std::to_string(result));
+  commit_pending_ = rollback_pending_ = false;
+}
+
+// Uncorrectable rows that have reached the shadow bank are cleared, so that
+// later commits can succeed
+void Stress::clean_uncorrectable() {
+  if (commit_pending_ || rollback_pending_ || config_frozen() || uncorrectable_.empty()) return;
+  int shadow = bench_.shadow_bank();
+  for (auto it = uncorrectable_.begin(); it != uncorrectable_.end();) {
+    int sram = it->first, row = it->second;
+    int table = sram < dct::kSramJetA ? 0 : 1;
+    int bank = (sram % 64) >= 32 ? 1 : 0;
+    if (bank != shadow) {
+      ++it;
+      continue;
+    }
+    int table_row = table ? (sram % 32) * core_ * 4 + row : row * bench_.model().cal_positions() + sram % 32;
+    uint32_t value = DCT_TABLE_CLEAR_ROW | (table ? DCT_TABLE_CLEAR_JET : 0) | (bank ? DCT_TABLE_CLEAR_BANK_B : 0) |
+                     static_cast<uint32_t>(table_row);
+    ApbSeen seen = bench_.apb(DCT_REG_TABLE_CLEAR, true, value);
+    log_.add("TABLE_CLEAR " + hex32(value) + (seen.slverr ? " SLVERR" : ""));
+    if (seen.slverr) return;
+    bench_.run(static_cast<uint64_t>(pick(rng_, 4, 20)));
+    it = uncorrectable_.erase(it);
+  }
+}
+
+// Reset in mid-traffic, with an APB write in the first cycle after it ends.
+// The release is placed so that the post-reset clear ends in mid-orbit, far
+// from every BC0 header, because the cycle in which the design starts to look
+// for BC0 after the clear is not yet specified exactly.
+void Stress::mid_traffic_reset() {
+  bench_.assert_reset();
+  bench_.run(static_cast<uint64_t>(pick(rng_, 1, 30)));
+  const uint64_t orbit_cycles = 9 * kOrbit;
+  while ((bench_.cycle() + 75 - bench_.lanes().base()) % orbit_cycles != orbit_cycles / 2) bench_.step();
+  bench_.release_reset_with_access(DCT_REG_ORBIT_LEN, true, kOrbit);
+  log_.add("reset, ORBIT_LEN written in the first cycle after it");
+  commit_pending_ = rollback_pending_ = false;
+  uncorrectable_.clear();
+  mask_ = 0;
+  bench_.wait_lock();
+  Config config = random_config(rng_, core_);
+  config.params.epoch = static_cast<uint32_t>(rng_() & 0xFF);
+  configure(bench_, config);
+  log_.add("configured again after the reset");
+  ++resets_;
+}
+
+void Stress::run(int rounds, int resets) {
+  std::vector<int> reset_rounds;
+  for (int i = 0; i < resets; ++i) reset_rounds.push_back((i + 1) * rounds / (resets + 1) + pick(rng_, -5, 5));
+
+  bench_.write(DCT_REG_MON_ENABLE, static_cast<uint32_t>(rng_()) & DCT_MON_STATUS_MASK);
+  for (int round = 0; round < rounds; ++round) {
+    for (int at : reset_rounds) {
+      if (at == round) mid_traffic_reset();
+    }
+    int action = pick(rng_, 0, 99);
+    if (action < 16) {
+      lane_errors();
+    } else if (action < 18) {
+      lane_slip();
+    } else if (action < 20) {
+      lane_mask();
+    } else if (action < 40) {
+      upset();
+    } else if (action < 50) {
+      table_write();
+    } else if (action < 60) {
+      table_read();
+    } else if (action < 67) {
+      commit();
+    } else if (action < 69) {
+      rollback();
+    } else if (action < 82) {
+      spy();
+    } else {
+      monitor();
+    }
+    bench_.run(static_cast<uint64_t>(pick(rng_, 0, 40)));
+    bench_.read(static_cast<uint16_t>(DCT_REG_MON_LANE_CRC + 4 * pick(rng_, 0, dct::kMonWordCounters - 1)));
+    poll();
+    if (round % 8 == 0) clean_uncorrectable();
+    log_.check();
+  }
+
+  // let every pending operation end and compare the last frames
+  bench_.run_until(
+      [&] {
+        poll();
+        bench_.run(20);
+        return !commit_pending_ && !rollback_pending_;
+      },
+      9 * 400, "the last commit");
+  bench_.run_crossings(12);
+  log_.check();
+  std::printf("stress: %d rounds, %d commits (%d swapped), %d upsets, %d resets, %d captures, %d playbacks\n", rounds,
+              commits_, swaps_, upsets_, resets_, captures_, plays_);
+  if (bench_.frames_compared() == 0) bench_.error("no output frame was compared");
+}
+
+void test_stress(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  // physics, random occupancy and saturated crossings, mixed
+  bench.lanes().set_generator([&rng, core](uint64_t) {
+    switch (rng() % 8) {
+      case 0:
+        return saturated_grid(core, rng);
+      case 1:
+      case 2:
+        return occupancy_grid(core, rng, 0.05 + 0.5 * static_cast<double>(rng() % 100) / 100.0);
+      default:
+        return physics_grid(core, rng, 10, 5);
+    }
+  });
+  bring_up(bench, kOrbit, [&rng](int lane) { return lane == 0 ? 0 : pick(rng, 0, 4); });
+  Config config = random_config(rng, core);
+  config.params.epoch = 0x01;
+  configure(bench, config);
+  Stress stress(bench);
+  stress.run(crossings(bench, 400), 2);
+}
+
+// STOP in each cycle of the last played crossing L of a single pass, from
+// R_L + 2 to R_L + 8. A STOP during the pass makes it the last one and ends
+// playback with STOPPED, while PLAYING clears and RESULT is set in R_L + 8.
+void test_spy_stop_last(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  configure(bench, unity_config(core));
+
+  auto wait_idle = [&](const std::string& what) {
+    bench.run_until(
+        [&] {
+          if (!(bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_BUSY)) return true;
+          bench.run(10);
+          return false;
+        },
+        9 * 200, what);
+  };
+  bench.write(DCT_REG_SPY_CONFIG, DCT_SPY_CONFIG_POST_COUNT(10));
+  bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM);
+  bench.run_crossings(20);
+  bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER);
+  wait_idle("the freeze");
+  uint32_t position = bench.read(DCT_REG_SPY_POSITION);
+  int oldest = static_cast<int>(DCT_SPY_POSITION_OLDEST(position));
+  bench.write(DCT_REG_PLAY_LANES_LO, (1u << bench.lanes().lanes()) - 1);
+
+  for (int offset = 2; offset <= 8; ++offset) {
+    bench.write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(oldest) | DCT_SPY_PLAY_LENGTH(1));
+    bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
+    bench.run_until([&] { return bench.model().spy().playing && bench.model().spy().end_pending; }, 9 * 40,
+                    "the played crossing");
+    uint64_t access = bench.model_base() + bench.model().spy().played_r + static_cast<uint64_t>(offset);
+    bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP);
+    wait_idle("the end of playback");
+    uint32_t status = bench.read(DCT_REG_SPY_STATUS);
+    std::printf("STOP with access cycle R_L + %d: RESULT %u\n", offset, DCT_SPY_STATUS_RESULT(status));
+  }
+  bench.run_crossings(10);
+}
+
+TestRegistration stress_test("top_stress", test_stress);
+TestRegistration spy_stop_last_test("top_spy_stop_last", test_spy_stop_last);
+
+}  // namespace
+
+}  // namespace tb
