@@ -262,16 +262,23 @@ void DctModel::relock_lanes(uint64_t r_cycle) {
   uint64_t unmasked = unmasked_lanes();
   for (int l = 0; l < lanes_count_; ++l) {
     if (!((unmasked >> l) & 1u)) continue;
-    for (int tap = 4; tap >= 0; --tap) {
+    // an aligned lane keeps a tap that holds a BC0 header, otherwise the
+    // header that arrived last (the smallest tap) is taken
+    int chosen = -1;
+    auto header_at = [&](int tap) {
       bool valid = false;
       uint64_t word = lane_word(l, r_cycle - tap, valid);
-      if (!is_bc0_header(valid, word)) continue;
-      if (!lanes_[l].aligned || lanes_[l].tap != tap) mark_status_change();
-      lanes_[l].aligned = true;
-      lanes_[l].tap = tap;
-      present_tap_[l] = tap;
-      break;
+      return is_bc0_header(valid, word);
+    };
+    for (int tap = 0; tap <= 4 && chosen < 0; ++tap) {
+      if (header_at(tap)) chosen = tap;
     }
+    if (lanes_[l].aligned && header_at(lanes_[l].tap)) chosen = lanes_[l].tap;
+    if (chosen < 0) continue;
+    if (!lanes_[l].aligned || lanes_[l].tap != chosen) mark_status_change();
+    lanes_[l].aligned = true;
+    lanes_[l].tap = chosen;
+    present_tap_[l] = chosen;
   }
 }
 
