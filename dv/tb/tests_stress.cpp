@@ -130,6 +130,7 @@ void Stress::lane_errors() {
 // The lane arrives one or more words later from a future crossing on, within
 // the deskew range, and follows at the next BC0 crossing
 void Stress::lane_slip() {
+  // lane 0 stays at skew 0, so that the lock window keeps its place
   LaneDriver& driver = bench_.lanes();
   int lane = pick(rng_, 1, lanes_ - 1);
   uint64_t at = crossing_now() + 3 + pick(rng_, 0, 20);
@@ -510,6 +511,8 @@ void Stress::run(int rounds, int resets) {
   std::printf("stress: %d rounds, %d commits (%d swapped), %d upsets, %d resets, %d captures, %d playbacks\n", rounds,
               commits_, swaps_, upsets_, resets_, captures_, plays_);
   if (bench_.frames_compared() == 0) bench_.error("no output frame was compared");
+  if (swaps_ == 0 || commits_ == swaps_ || upsets_ == 0 || resets_ != resets || captures_ == 0 || plays_ == 0)
+    bench_.error("the run missed a kind of stimulus: a swap, a failed commit, an upset, a reset, a capture or a playback");
 }
 
 void test_stress(Bench& bench) {
