@@ -72,6 +72,11 @@ void MonModel::add(const MonEvent& event) {
   live_.push_back(copy);
 }
 
+void MonModel::withdraw(int tag) {
+  live_.erase(std::remove_if(live_.begin(), live_.end(), [tag](const MonEvent& event) { return event.tag == tag; }),
+              live_.end());
+}
+
 void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
   for (MonExposure& exposure : exposures_) {
     if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
@@ -103,6 +108,12 @@ void MonModel::phase8(uint64_t cycle) {
 void MonModel::sram_written(int sram) {
   for (MonExposure& exposure : exposures_) {
     if (exposure.sram == sram && exposure.end == UINT64_MAX) exposure.written = true;
+  }
+}
+
+void MonModel::contend(int sram, int row) {
+  for (MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) exposure.contended = true;
   }
 }
 
@@ -207,7 +218,7 @@ MonRange MonModel::exposure_visits(const MonExposure& exposure, uint64_t cut, ui
   visits.high = (reads.high + cycle - 1) / cycle;
   bool whole = first <= exposure.start && exposure.end != UINT64_MAX && last + 1 >= exposure.end;
   if (exposure.scrub_found && whole) visits.low = std::max<uint64_t>(visits.low, 1);
-  if (!exposure.uncorrectable && !exposure.written && exposure.end != UINT64_MAX)
+  if (!exposure.uncorrectable && !exposure.written && !exposure.contended && exposure.end != UINT64_MAX)
     visits.high = std::min<uint64_t>(visits.high, 1);
   visits.high = std::max(visits.high, visits.low);
   return visits;
@@ -523,7 +534,11 @@ void DctModel::mon_memory_read(int table, int bank, int kind, bool uncorrectable
 }
 
 // A datapath read of an upset row: counted, and offered for write-back. Only
-// the first offer of an episode can be taken, later ones are dropped.
+// the first offer of an episode is taken as open, later ones count as dropped.
+// With other rows waiting in the same register a later offer may be the one
+// taken instead, but a row is written back once per episode, and a correction
+// that is taken and then replaced or discarded counts as dropped too, so the
+// count is right and only its drops may come earlier than the model places them.
 void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_t early, uint64_t late, bool optional) {
   Row data, fixed;
   codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
@@ -567,6 +582,16 @@ void DctModel::mon_flip(int sram, int row) {
   if (exposure.uncorrectable) {
     awaiting_.erase({sram, row});
   } else {
+    // A second row waiting for the write-back register of a position (both
+    // banks share it) can have its scrub corrections dropped while the other
+    // row is pending, so the scrubber may find it more than once.
+    for (const auto& other : awaiting_) {
+      if (other == std::make_pair(sram, row) || (other.first < kSramJetA) != (sram < kSramJetA) ||
+          other.first % 32 != sram % 32)
+        continue;
+      mon_.contend(other.first, other.second);
+      mon_.contend(sram, row);
+    }
     awaiting_.insert({sram, row});
     episodes_.erase({sram, row});
   }
@@ -776,6 +801,23 @@ void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
   }
 }
 
+// While the checksum walk runs, the model does not know when it ends, so a
+// failed result (MISMATCH, UE or PAST) may already show. Placeholders keep
+// those counters and COMMIT_FAILED open until the testbench reports the walk.
+void DctModel::mon_walk_open(uint64_t accept) {
+  for (uint32_t code = 2; code <= 4; ++code) {
+    MonEvent event;
+    event.counter = kMonResult + static_cast<int>(code);
+    event.early = accept;
+    event.late = UINT64_MAX / 2;
+    event.optional = true;
+    event.tag = kMonWalkTag;
+    mon_.add(event);
+  }
+}
+
+void DctModel::mon_walk_settled() { mon_.withdraw(kMonWalkTag); }
+
 void DctModel::mon_result(uint32_t code, uint64_t early, uint64_t late) {
   MonEvent event;
   event.counter = kMonResult + static_cast<int>(code);
@@ -849,6 +891,18 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
   }
   mon_slverr(result, seen_slverr, edge);
   return result;
+}
+
+// A spy strobe. The specification gives the cycle from which SPY_STATUS shows
+// the change but not the strobe's own cycle, so it is placed a few cycles
+// around it. A state of several possible spy states may not be the real one.
+void DctModel::mon_spy_event(int bit, uint64_t shown) {
+  MonEvent event;
+  event.bit = bit;
+  event.early = before(shown, 3);
+  event.late = shown + 1;
+  event.optional = spy_.size() > 1 || !spy_windows_.empty();
+  mon_.add(event);
 }
 
 void DctModel::mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge) {
