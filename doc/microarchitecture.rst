@@ -222,6 +222,12 @@ orbit compare ends in a flop and ``cfg_cal_bank`` is the pointer XOR that
 flop. The CAL bank select in dct_cal and the SRAM enables in dct_mem start
 from there.
 
+An uncorrectable shadow row that the scrubber finds while the checksum walk
+runs does not end the commit at once. dct_cfg_swap holds it and fails the
+commit with UE when the walk is done, because the walk always reads every row
+and its reads must be counted before RESULT changes. During the drain wait
+and after the walk, such a row still fails the commit at once.
+
 Spy
 ---
 

@@ -77,6 +77,7 @@ module dct_cfg_swap
   logic [3:0] param_index_q;
   logic [31:0] walk_crc_q;
   logic walk_issued_q;
+  logic walk_scrub_ue_q;
 
   logic shadow_bank;
   logic commit_flip_q;
@@ -88,6 +89,7 @@ module dct_cfg_swap
   logic rollback_flip;
   logic flip;
   logic shadow_ue;
+  logic walking;
   logic commit_abort;
   logic rollback_abort;
   logic [31:0] param_word;
@@ -126,11 +128,14 @@ module dct_cfg_swap
   // The crossing starting now already takes the new bank
   assign swap_cal_bank = active_bank_q ^ flip;
 
-  // Reasons to give up
+  // Reasons to give up. An uncorrectable shadow row found during the walk is
+  // held and fails the commit as UE when the walk ends, because every row of the
+  // walk has to be read and counted before RESULT shows.
   assign shadow_ue = (mem_cfg_scrub_ue && (mem_cfg_scrub_ue_bank == shadow_bank)) ||
       apb_swap_shadow_read_ue;
+  assign walking = commit_state_q == COMMIT_WALK;
   assign commit_abort = (commit_state_q != COMMIT_IDLE) && !commit_flip &&
-      (!lnk_cfg_locked || apb_swap_cancel || shadow_ue);
+      (!lnk_cfg_locked || apb_swap_cancel || (shadow_ue && !walking));
   assign rollback_abort = rollback_pending_q && !rollback_flip &&
       (!lnk_cfg_locked || apb_swap_cancel);
 
@@ -166,9 +171,11 @@ module dct_cfg_swap
       walk_ue_q <= 1'b0;
       param_index_q <= '0;
       walk_issued_q <= 1'b0;
+      walk_scrub_ue_q <= 1'b0;
     end else if (commit_abort || commit_flip) begin
-      commit_state_q <= COMMIT_IDLE;
-      walk_issued_q  <= 1'b0;
+      commit_state_q  <= COMMIT_IDLE;
+      walk_issued_q   <= 1'b0;
+      walk_scrub_ue_q <= 1'b0;
     end else begin
       unique case (commit_state_q)
         COMMIT_IDLE: begin
@@ -183,16 +190,20 @@ module dct_cfg_swap
             walk_ue_q <= 1'b0;
             param_index_q <= '0;
             walk_issued_q <= 1'b0;
+            walk_scrub_ue_q <= 1'b0;
           end
         end
         COMMIT_WALK: begin
           if (apb_swap_walk_granted) begin
             walk_issued_q <= 1'b1;
           end
+          if (shadow_ue) begin
+            walk_scrub_ue_q <= 1'b1;
+          end
           if (walk_issued_q && mem_cfg_walk.done) begin
             commit_state_q <= COMMIT_PARAMS;
             crc_q <= mem_cfg_walk.crc;
-            walk_ue_q <= mem_cfg_walk.ue;
+            walk_ue_q <= mem_cfg_walk.ue || walk_scrub_ue_q || shadow_ue;
           end
         end
         COMMIT_PARAMS: begin
