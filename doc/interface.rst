@@ -1545,8 +1545,11 @@ also when the commit has already failed for another reason. Every event that bel
 decode of the row read by a table read or write, the discard that a table
 write or clear causes, and its SLVERR) has E at or before the cycle of its
 ``pready``, so a monitor read issued after the transfer has completed
-includes it. The rows read by a commit's checksum walk all have E before the
-cycle in which CFG_STATUS shows the commit's result.
+includes it. The rows read by the checksum walk of a commit that ends with OK,
+MISMATCH, UE or PAST all have E before the cycle in which CFG_STATUS shows the
+commit's result. CANCEL and a resync show their result at once. The walk then
+runs on to its last row, and the events of the rows it reads after the result
+come as it reads them.
 
 Counters
 ~~~~~~~~
