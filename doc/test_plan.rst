@@ -702,6 +702,105 @@ design locks one orbit before the model does, so the later frames differ in
 their orbit field and CRC. It is listed as a known issue, and its CORE 8
 entry passes.
 
+Cover points
+------------
+
+``make coverage`` reports every cover property of ``rtl/check/dct_cover.sv``
+(bound into dct_top) and ``rtl/check/dct_spy_cover.sv`` (bound into dct_spy,
+so only in the full and CORE 8 builds) as hit or missed, merged over the three
+coverage builds. A missed point fails the target. The points of the spy and
+the monitor are listed below with the test that must reach them. The earlier
+points of ``dct_cover.sv`` name their tests in the file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Points
+     - Condition
+     - Test
+   * - ``c_spy_arm``, ``c_spy_trigger_command``, ``c_spy_post_count_0``,
+       ``c_spy_post_count_63``, ``c_spy_trigger_after_wrap``,
+       ``c_spy_last_crossing``
+     - ARM and TRIGGER taken, a trigger taken with post-trigger count 0 and
+       63 and after the ring has wrapped, the last crossing of a count
+       reached
+     - ``top_spy_capture_register``
+   * - ``c_spy_trigger_lane_error``, ``c_spy_trigger_lane_lost``
+     - a lane error or a loss of alignment while its source is enabled and
+       no trigger has been taken
+     - ``top_spy_capture_lane``
+   * - ``c_spy_trigger_mem_ue``
+     - an uncorrectable CAL or JET read with TRIG_MEM_UE set
+     - ``top_spy_capture_mem_ue``
+   * - ``c_spy_trigger_commit_fail``
+     - a failed commit with TRIG_COMMIT_FAIL set
+     - ``top_spy_capture_commit``
+   * - ``c_spy_frozen_after_drain``
+     - the freeze after the output words of the last crossing
+     - ``top_spy_smoke``
+   * - ``c_spy_stop_untriggered``, ``c_spy_stop_empty``,
+       ``c_spy_window_busy``, ``c_spy_setting_busy``,
+       ``c_spy_two_commands``, ``c_spy_address_wrap``
+     - STOP without a trigger, STOP before any crossing was captured (frozen
+       at once), a window read and a SPY_CONFIG write refused while busy, two
+       command bits, SPY_ADDR advancing from the last word of entry 63
+     - ``top_spy_registers``
+   * - ``c_spy_pass_start``, ``c_spy_play_done``, ``c_spy_loop_next_pass``,
+       ``c_spy_stop_in_pass``, ``c_spy_capture_out``,
+       ``c_spy_play_lane_subset``
+     - a pass starting at the stored BCN, playback ending with DONE, a loop
+       starting its next pass, STOP during a pass ending with STOPPED, the
+       output of a played crossing recorded, a crossing played on some lanes
+       only
+     - ``top_spy_replay``
+   * - ``c_spy_stop_waiting``, ``c_spy_no_bcn``
+     - STOP while waiting, playback ending with NO_BCN
+     - ``top_spy_no_bcn``
+   * - ``c_spy_capture_cut``, ``c_spy_play_resync``,
+       ``c_spy_play_refused_unlocked``
+     - a captured crossing cut by a resync, playback ending with RESYNC,
+       PLAY refused while unlocked
+     - ``top_spy_lock_lost``
+   * - ``c_spy_reset_capture``, ``c_spy_reset_playback``
+     - reset while capture runs and while playback waits or plays
+     - ``top_spy_reset``
+   * - ``c_spy_window_refused``
+     - an access to the spy window answered with SLVERR in the build without
+       the spy
+     - ``top_spy_lite``
+   * - ``c_mon_w1c_meets_event``, ``c_mon_w1c_clears``, ``c_mon_clear``,
+       ``c_mon_clear_meets_event``, ``c_mon_irq_raised``,
+       ``c_mon_irq_cleared``
+     - a W1C in the same update as an event of its bit, a W1C that clears a
+       bit, MON_CLEAR alone and in the same update as an increment, ``irq``
+       rising and falling
+     - ``mon_irq``
+   * - ``c_mon_reset_irq_high``
+     - reset while ``irq`` is high
+     - ``mon_reset``
+   * - ``c_mon_every_lane_bad``
+     - a bad frame on every lane in one crossing
+     - ``mon_lanes``
+   * - ``c_mon_scrub_pass_a``, ``c_mon_scrub_pass_b``
+     - a completed scrub pass of each bank
+     - ``mon_scrub``
+   * - ``c_mon_wb_dropped``
+     - a correction that is not written back
+     - ``mon_writeback``
+   * - ``c_mon_unmapped``
+     - a monitor access refused by dct_mon itself
+     - ``mon_slverr``
+   * - ``c_mon_spy_triggered``, ``c_mon_spy_frozen``,
+       ``c_mon_playback_done``, ``c_mon_playback_error``
+     - each spy event reaching the monitor status (full and CORE 8 builds)
+     - ``top_spy_capture_register``, ``top_spy_replay``, ``top_spy_no_bcn``
+
+Counter saturation has no top-level point. A 32-bit counter cannot reach its
+maximum in a top-level simulation, so SATURATED and the saturating update of
+dct_mon_counter are reached only by ``mon_unit`` and ``mon_unit_s2`` (see
+`Monitor unit test`_), whose data is not part of ``make coverage``.
+
 Running a test
 --------------
 

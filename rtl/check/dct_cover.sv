@@ -8,9 +8,11 @@ module dct_cover
   import dct_pkg::*;
   import dct_lnk_pkg::dct_lnk_err_t;
   import dct_mem_pkg::dct_mem_counts_t;
+  import dct_mem_pkg::MON_EVENT_W;
 #(
     parameter  int CORE      = 16,
     parameter  bit EGM_EN    = 1'b1,
+    parameter  bit SPY_EN    = 1'b1,
     localparam int GRID      = CORE + 2 * HALO,
     localparam int LANES     = GRID * GRID / 16,
     localparam int TPC       = GRID * GRID / 8,
@@ -23,6 +25,7 @@ module dct_cover
     input logic rst_sync_n,
 
     input logic [LANES-1:0] lane_valid,
+    input logic [APB_ADDR_W-1:0] paddr,
     input logic psel,
     input logic penable,
     input logic pwrite,
@@ -56,7 +59,17 @@ module dct_cover
     input dct_cfg_event_t cfg_all_event,
     input logic swap_armed,
     input logic swap_shadow_in_use,
-    input logic swap_commit_pending
+    input logic swap_commit_pending,
+
+    input logic [LANES-1:0] lnk_mon_lane_error,
+    input logic irq,
+    input logic [MON_STATUS_W-1:0] mon_status_set,
+    input logic [MON_STATUS_W-1:0] mon_status_w1c,
+    input logic [MON_STATUS_W-1:0] mon_status_q,
+    input logic mon_counters_clear,
+    input logic [MON_WIDE_COUNTERS-1:0][MON_EVENT_W-1:0] mon_increment,
+    input logic mon_request,
+    input logic mon_request_error
 );
 
   localparam dct_raw_tower_t SATURATED = '{flags: '0, hcal: '1, ecal: '1};
@@ -130,8 +143,7 @@ module dct_cover
 
   // Saturated towers everywhere (top_latency)
   c_row_saturated :
-  cover property (@(posedge clk) disable iff (!rst_sync_n)
-      lnk_all_timing.running && row_saturated);
+  cover property (@(posedge clk) disable iff (!rst_sync_n) lnk_all_timing.running && row_saturated);
 
   // Lane errors and masking (top_lane_errors, top_lane_slip)
   c_error_crc :
@@ -171,8 +183,7 @@ module dct_cover
       lnk_all_timing.running && (|lnk_cal_bad));
 
   c_masked_lane_locked :
-  cover property (@(posedge clk) disable iff (!rst_sync_n)
-      lnk_cfg_locked && (|cfg_lnk_lane_mask));
+  cover property (@(posedge clk) disable iff (!rst_sync_n) lnk_cfg_locked && (|cfg_lnk_lane_mask));
 
   // Resets under traffic and the first access after them (top_reset_traffic)
   c_reset_under_traffic :
@@ -283,6 +294,74 @@ module dct_cover
   c_jets_every_slot :
   cover property (@(posedge clk) disable iff (!rst_sync_n) jet_all_valid && all_jet_slots);
 
+  // Monitor status, clear and interrupt (mon_irq, mon_reset, mon_lanes, mon_scrub,
+  // mon_writeback, mon_slverr). Counter saturation is reached in the monitor
+  // unit test only, so it has no point here.
+  logic mon_increment_any;
+
+  assign mon_increment_any = mon_increment != '0;
+
+  c_mon_w1c_meets_event :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) (|(mon_status_w1c & mon_status_set)));
+
+  c_mon_w1c_clears :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      (|(mon_status_w1c & mon_status_q & ~mon_status_set)));
+
+  c_mon_clear :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mon_counters_clear);
+
+  c_mon_clear_meets_event :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mon_counters_clear && mon_increment_any);
+
+  c_mon_irq_raised :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) $rose(irq));
+
+  c_mon_irq_cleared :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) $fell(irq));
+
+  c_mon_reset_irq_high :
+  cover property (@(posedge clk) !rst_sync_n && $past(rst_sync_n && irq));
+
+  c_mon_every_lane_bad :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) (&lnk_mon_lane_error));
+
+  c_mon_scrub_pass_a :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mon_increment[MON_CNT_SCRUB_PASS] != '0);
+
+  c_mon_scrub_pass_b :
+  cover property (@(posedge clk) disable iff (!rst_sync_n)
+      mon_increment[MON_CNT_SCRUB_PASS+1] != '0);
+
+  c_mon_wb_dropped :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mon_status_set[MON_ST_WB_DROPPED]);
+
+  c_mon_unmapped :
+  cover property (@(posedge clk) disable iff (!rst_sync_n) mon_request && mon_request_error);
+
+  // Spy events at the monitor (top_spy_capture_register, top_spy_replay,
+  // top_spy_no_bcn), in the builds with the spy
+  if (SPY_EN) begin : g_spy_events
+    c_mon_spy_triggered :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) mon_status_set[MON_ST_SPY_TRIGGERED]);
+
+    c_mon_spy_frozen :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) mon_status_set[MON_ST_SPY_FROZEN]);
+
+    c_mon_playback_done :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) mon_status_set[MON_ST_PLAYBACK_DONE]);
+
+    c_mon_playback_error :
+    cover property (@(posedge clk) disable iff (!rst_sync_n) mon_status_set[MON_ST_PLAYBACK_ERROR]);
+  end else begin : g_no_spy
+    // The spy window answers SLVERR in the build without the spy (top_spy_lite)
+    c_spy_window_refused :
+    cover property (@(posedge clk) disable iff (!rst_sync_n)
+        psel && penable && pready && pslverr &&
+        (paddr[APB_ADDR_W-1:UNIT_WINDOW_ADDR_W] ==
+         REG_SPY_BASE[APB_ADDR_W-1:UNIT_WINDOW_ADDR_W]));
+  end
+
   // e/gamma candidates, in the build with the finder only
   if (EGM_EN) begin : g_egm
     c_eg_candidate :
@@ -293,12 +372,14 @@ endmodule
 
 bind dct_top dct_cover #(
     .CORE  (CORE),
-    .EGM_EN(EGM_EN)
+    .EGM_EN(EGM_EN),
+    .SPY_EN(SPY_EN)
 ) u_dct_cover (
     .clk                  (clk),
     .rst_n                (rst_n),
     .rst_sync_n           (rst_sync_n),
     .lane_valid           (lane_valid),
+    .paddr                (paddr),
     .psel                 (psel),
     .penable              (penable),
     .pwrite               (pwrite),
@@ -327,5 +408,14 @@ bind dct_top dct_cover #(
     .cfg_all_event        (cfg_all_event),
     .swap_armed           (u_cfg.armed),
     .swap_shadow_in_use   (u_cfg.shadow_in_use),
-    .swap_commit_pending  (u_cfg.commit_pending)
+    .swap_commit_pending  (u_cfg.commit_pending),
+    .lnk_mon_lane_error   (lnk_mon_lane_error),
+    .irq                  (irq),
+    .mon_status_set       (u_mon.status_set),
+    .mon_status_w1c       (u_mon.status_w1c),
+    .mon_status_q         (u_mon.status_q),
+    .mon_counters_clear   (u_mon.counters_clear),
+    .mon_increment        (u_mon.events_mon_inc_s2),
+    .mon_request          (u_mon.cfg_mon_req.valid),
+    .mon_request_error    (u_mon.request_error)
 );
