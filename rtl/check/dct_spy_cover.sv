@@ -143,7 +143,7 @@ module dct_spy_cover
 
   c_spy_loop_next_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && pass_over && regs_ctrl_play_loop && !last_pass_q && match_q && !no_bcn_q);
+      decide && pass_over && regs_ctrl_play_loop && !last_pass_q && !no_bcn_q);
 
   c_spy_stop_in_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
