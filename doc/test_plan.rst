@@ -687,6 +687,12 @@ settles it from ``SPY_POSITION.TRIGGER``, which must be one of them.
      - CAPS.SPY reads 0 and every spy address answers SLVERR after one wait
        state, with ``prdata`` 0
      - lite
+   * - ``top_spy_stop_phases``
+     - ARM and STOP at once, with the ARM access at each of the nine cycles of
+       a crossing, twice: FILLED counts the crossings with word 0 at the
+       alignment point from cycle ``A + 1`` of the ARM to cycle A of the STOP,
+       and the spy freezes at once when there is none
+     - CORE 8
 
 Every spy window access at a word address in the full and CORE 8 builds must
 take exactly five wait states, and one in the lite build or at a misaligned
@@ -745,7 +751,8 @@ points of ``dct_cover.sv`` name their tests in the file.
      - STOP without a trigger, STOP before any crossing was captured (frozen
        at once), a window read and a SPY_CONFIG write refused while busy, two
        command bits, SPY_ADDR advancing from the last word of entry 63
-     - ``top_spy_registers``
+     - ``top_spy_registers``, ``top_spy_stop_phases`` (the STOP before any
+       crossing)
    * - ``c_spy_pass_start``, ``c_spy_play_done``, ``c_spy_loop_next_pass``,
        ``c_spy_stop_in_pass``, ``c_spy_capture_out``,
        ``c_spy_play_lane_subset``

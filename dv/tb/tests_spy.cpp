@@ -900,6 +900,41 @@ void test_registers(Bench& bench) {
   bench.run_crossings(10);
 }
 
+// STOP right after ARM at every phase of the crossing. The crossings captured
+// are those with word 0 at the alignment point from the cycle after the ARM
+// access to the STOP access, and with none the spy freezes at once.
+void test_stop_phases(Bench& bench) {
+  physics(bench);
+  bring_up(bench, kOrbit);
+  for (int round = 0; round < 2; ++round) {
+    for (int offset = 0; offset < kWords; ++offset) {
+      uint64_t arm_access = r_cycle(bench, crossing_now(bench) + 2) + static_cast<uint64_t>(offset);
+      if (bench.apb_at(arm_access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_ARM).slverr) bench.error("ARM refused");
+      uint64_t stop_access = std::max(arm_access + 7, bench.cycle() + 1);
+      if (bench.apb_at(stop_access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP).slverr) bench.error("STOP refused");
+
+      int captured = 0;
+      for (int64_t n = crossing_at(bench, arm_access); n <= crossing_at(bench, stop_access) + 1; ++n) {
+        uint64_t word0 = r_cycle(bench, n);
+        if (word0 >= arm_access + 1 && word0 <= stop_access) ++captured;
+      }
+      wait_status(bench, DCT_SPY_STATUS_BUSY, 0, 9 * 20, "the freeze after STOP");
+      uint32_t status = spy_status(bench);
+      Position position = read_position(bench);
+      if ((status & (DCT_SPY_STATUS_ARMED | DCT_SPY_STATUS_TRIGGERED | DCT_SPY_STATUS_FROZEN)) !=
+          DCT_SPY_STATUS_FROZEN) {
+        bench.error("STOP at offset " + std::to_string(offset) + ": SPY_STATUS " + std::to_string(status));
+      }
+      if (position.filled != captured) {
+        bench.error("STOP at offset " + std::to_string(offset) + ": FILLED " + std::to_string(position.filled) +
+                    ", expected " + std::to_string(captured));
+      }
+      bench.run(static_cast<uint64_t>(pick(bench.rng(), 0, 8)));
+    }
+  }
+  bench.run_crossings(10);
+}
+
 // The build without the spy: CAPS.SPY 0 and SLVERR with one wait state
 void test_lite(Bench& bench) {
   physics(bench);
@@ -928,6 +963,7 @@ bool run_spy_test(Bench& bench) {
       {"top_spy_lock_lost", test_lock_lost},
       {"top_spy_reset", test_reset},
       {"top_spy_registers", test_registers},
+      {"top_spy_stop_phases", test_stop_phases},
       {"top_spy_lite", test_lite},
   };
   auto found = tests.find(bench.options().test);
