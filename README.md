@@ -118,10 +118,24 @@ statement block and at each arm of `if`, `else if`, `else` and `case`
 (reported as lines), and a taken and a not-taken point for an `if` without
 `else` (reported as branches). A point counts as hit when any instance in any
 build reached it. The target is 90% for lines and for branches alike. Every
-cover property of `rtl/check/dct_cover.sv`, which is bound into `dct_top` and
-names the test plan case that must reach it, is reported as hit or missed,
-and a missed one fails the target. Exclusions are listed with their reasons
-in `dv/coverage/exclusions.tsv`. The unit tests do not add to the figures.
+cover property of `rtl/check/dct_cover.sv` (bound into `dct_top`) and
+`rtl/check/dct_spy_cover.sv` (bound into `dct_spy`, full and CORE 8 builds)
+names the test plan case that must reach it and is reported as hit or
+missed, and a missed one fails the target. Exclusions are listed with their
+reasons in `dv/coverage/exclusions.tsv`. The unit tests do not add to the
+figures.
+
+The spy and monitor files stand as follows in the last run (see Measured
+results). The points still missed there are not excluded:
+
+| File | Lines | Branches | Points missed |
+| --- | ---: | ---: | --- |
+| `dct_mon.sv` | 21 of 21 | 20 of 20 | none |
+| `dct_mon_events.sv` | 21 of 21 | 4 of 4 | none |
+| `dct_mon_counter.sv` | 2 of 2 | 5 of 6 | the saturating arm of the count update, because a top-level run cannot fill a 32-bit counter or a 16-bit lane field; the monitor unit test reaches it with narrow counters |
+| `dct_spy.sv` | 62 of 63 | 28 of 28 | the `default` arm of the write decode, which every target of the window already names |
+| `dct_spy_ctrl.sv` | 32 of 32 | 61 of 62 | a STOP in the cycle in which playback ends by itself, so that the next state is neither waiting nor a pass |
+| `dct_spy_ring.sv` | 25 of 27 | 34 of 36 | the group 0 and group 1 arms of the row select functions `pick_row` and `pick_out_row`. The capture tests read ring words 0 to 5, which those arms select, and check each against the testbench's own record, so we take the zero counts as the way Verilator counts a function that returns early. This was not investigated further |
 
 ### Run times
 
@@ -174,7 +188,7 @@ run took 2,821 s on 8 cores.
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant); m15 and m25 had moved lines, were given their new lines and were run again on their own, both killed | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | measured before the spy and the monitor landed: lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds then listed, 41 of 43 cover points; the two missed ones (a lane lost and a commit requested while the old bank drains) are hit by `top_drain_lane_loss` and `top_drain_commit`, run alone on the CORE 8 coverage build. Not measured again with the spy, the monitor and their tests | the steps of `make coverage`, run in parts |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 96.6% (820 of 849 points), branches 98.0% (886 of 904), 90 of 90 cover points hit, over all 84 top-level entries of `dv/tests.list` on the full, lite and CORE 8 coverage builds, spy and monitor tests included; `top_spy_reset` on the full build fails as listed in the known issues and its data is counted. Per-file figures are in Coverage above | the steps of `make coverage`, run in parts (one build at a time, each build's tests started as soon as it was built) |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -277,7 +291,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | `top_spy_reset` fails on the full build | after the reset in mid-playback the design locks one orbit before the model does (output headers carry orbit 1 where the model expects 0) and every later frame differs in its orbit and CRC; the CORE 8 entry passes. The likely cause is the two cycles after the post-reset clear in which the design already looks for BC0 and the model does not, which a BC0 header of the running lanes can hit; not confirmed |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
-| Coverage is not measured with the spy and the monitor | `make coverage` was last run in parts before those units and their tests landed, so dct_spy and dct_mon have no coverage figure yet |
+| dct_mon_counter, dct_lnk_lane, dct_lnk_store, dct_jet_strip and dct_srt_net are under 90% of their own lines or branches | the total is over the target, and the target is not set per file. The saturating update of dct_mon_counter is reached only in its unit test. The others were not looked at |
+| Two points of dct_spy_ring count no hit although the tests use them | the row select arms for ring words 0 to 5 (see Coverage); they stay in the figures as missed |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
