@@ -625,7 +625,9 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
      - CORE 8
    * - ``top_spy_stop_last``
      - STOP with access cycle ``R_L + 2`` to ``R_L + 8`` of the only played
-       crossing of a pass; RESULT must be STOPPED before ``R_L + 8``
+       crossing of a pass, without and with LOOP; RESULT must be STOPPED up
+       to ``R_L + 5`` and DONE from ``R_L + 6`` on without LOOP, and STOPPED
+       with LOOP
      - none
      - CORE 8
    * - ``numpy_window``

@@ -580,10 +580,16 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
         }
       }
       if (playback) {
+        // The end of a pass is decided in R_L + 7. A STOP acting before it
+        // makes the pass the last one, a later one leaves a DONE alone or
+        // meets the wait or pass that follows in a loop.
+        bool pass_open = spy.played_any && t < spy.played_r + 7;
         if (spy.playing || spy.starting) {
           spy.last_pass = true;
-          // the last crossing of the pass has started, so its end is already set
-          if (spy.end_pending && spy.end_result == DCT_PLAY_RESULT_DONE) spy.end_result = DCT_PLAY_RESULT_STOPPED;
+          if (spy.end_pending && spy.end_result == DCT_PLAY_RESULT_DONE && pass_open)
+            spy.end_result = DCT_PLAY_RESULT_STOPPED;
+        } else if (pass_open) {
+          spy_end_play(spy, spy.played_r + 8, DCT_PLAY_RESULT_STOPPED);
         } else {
           spy_end_play(spy, t + 1, DCT_PLAY_RESULT_STOPPED);
         }

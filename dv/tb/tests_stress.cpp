@@ -538,9 +538,11 @@ void test_stress(Bench& bench) {
   stress.run(crossings(bench, 400), 2);
 }
 
-// STOP in each cycle of the last played crossing L of a single pass, from
-// R_L + 2 to R_L + 8. A STOP during the pass makes it the last one and ends
-// playback with STOPPED, while PLAYING clears and RESULT is set in R_L + 8.
+// STOP in each cycle of the last played crossing L of a pass, from R_L + 2 to
+// R_L + 8, first without and then with LOOP. The end of the pass is decided in
+// R_L + 7, so a STOP acting in A + 1 wins only up to A = R_L + 5. Later, a
+// single pass has already ended with DONE, while a loop is waiting again and
+// the STOP ends that wait.
 void test_spy_stop_last(Bench& bench) {
   auto& rng = bench.rng();
   int core = bench.core();
@@ -566,16 +568,23 @@ void test_spy_stop_last(Bench& bench) {
   int oldest = static_cast<int>(DCT_SPY_POSITION_OLDEST(position));
   bench.write(DCT_REG_PLAY_LANES_LO, (1u << bench.lanes().lanes()) - 1);
 
-  for (int offset = 2; offset <= 8; ++offset) {
-    bench.write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(oldest) | DCT_SPY_PLAY_LENGTH(1));
-    bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
-    bench.run_until([&] { return bench.model().spy().playing && bench.model().spy().end_pending; }, 9 * 40,
-                    "the played crossing");
-    uint64_t access = bench.model_base() + bench.model().spy().played_r + static_cast<uint64_t>(offset);
-    bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP);
-    wait_idle("the end of playback");
-    uint32_t status = bench.read(DCT_REG_SPY_STATUS);
-    std::printf("STOP with access cycle R_L + %d: RESULT %u\n", offset, DCT_SPY_STATUS_RESULT(status));
+  for (uint32_t loop : {0u, DCT_SPY_PLAY_LOOP}) {
+    for (int offset = 2; offset <= 8; ++offset) {
+      bench.write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(oldest) | DCT_SPY_PLAY_LENGTH(1) | loop);
+      bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
+      bench.run_until([&] { return bench.model().spy().played_any; }, 9 * 200, "the played crossing");
+      uint64_t access = bench.model_base() + bench.model().spy().played_r + static_cast<uint64_t>(offset);
+      bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP);
+      wait_idle("the end of playback");
+      uint32_t result = DCT_SPY_STATUS_RESULT(bench.read(DCT_REG_SPY_STATUS));
+      std::printf("STOP with access cycle R_L + %d%s: RESULT %u\n", offset, loop ? ", loop" : "", result);
+
+      // the rule itself, apart from the model
+      uint32_t expected = loop || offset <= 5 ? DCT_PLAY_RESULT_STOPPED : DCT_PLAY_RESULT_DONE;
+      if (result != expected)
+        bench.error("STOP at R_L + " + std::to_string(offset) + (loop ? " with LOOP" : "") + ": RESULT " +
+                    std::to_string(result) + ", expected " + std::to_string(expected));
+    }
   }
   bench.run_crossings(10);
 }
