@@ -630,6 +630,13 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        with LOOP
      - none
      - CORE 8
+   * - ``top_lane_run_bc0``
+     - CRC errors on one lane in three crossings in a row whose last has BCN
+       0, 1 or 2, with the BC0 header intact, so the lane keeps its tap at the
+       BC0 crossing; the third bad frame must unalign the lane and count one
+       loss in its LOST field in every case
+     - none
+     - CORE 8
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none

@@ -589,8 +589,38 @@ void test_spy_stop_last(Bench& bench) {
   bench.run_crossings(10);
 }
 
+// Three bad frames in a row around a BC0 crossing, on a lane that stays
+// aligned and keeps its tap there. Only a good frame resets the run, so the
+// third bad frame unaligns the lane wherever the BC0 crossing falls, and the
+// lane is bad until it relocks one orbit later. The third bad frame has BCN 0,
+// 1 or 2. The model decides every frame; the test also reads the lane's LOST
+// field.
+void test_lane_run_bc0(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  const int lane = 3;
+  for (uint32_t last = 0; last <= 2; ++last) {
+    bring_up(bench, kOrbit, [](int l) { return l % 5; });
+    uint64_t crossing = bench.current_crossing() + 4;
+    while (bench.lanes().bcn(crossing) != last) ++crossing;
+    for (uint64_t k = crossing - 2; k <= crossing; ++k) bench.lanes().inject(lane, k, LaneError::kCrc);
+
+    // lane 0 runs at skew 0, so crossing k is at the alignment point from base + 9k + 4
+    uint64_t read_point = bench.lanes().base() + 9 * crossing + 4;
+    bench.run(read_point + 9 * (kOrbit + 2) + 80 - bench.cycle());
+    uint32_t lost = DCT_MON_LANE_LOST(bench.read(static_cast<uint16_t>(DCT_REG_MON_LANE(lane))));
+    std::printf("third bad frame on BCN %u: lane %d LOST %u\n", last, lane, lost);
+    if (lost != 1)
+      bench.error("third bad frame on BCN " + std::to_string(last) + ": lane " + std::to_string(lane) + " LOST " +
+                  std::to_string(lost) + ", expected 1");
+  }
+  bench.run_crossings(4);
+}
+
 TestRegistration stress_test("top_stress", test_stress);
 TestRegistration spy_stop_last_test("top_spy_stop_last", test_spy_stop_last);
+TestRegistration lane_run_bc0_test("top_lane_run_bc0", test_lane_run_bc0);
 
 }  // namespace
 
