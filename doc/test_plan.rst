@@ -625,7 +625,16 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
      - CORE 8
    * - ``top_spy_stop_last``
      - STOP with access cycle ``R_L + 2`` to ``R_L + 8`` of the only played
-       crossing of a pass; RESULT must be STOPPED before ``R_L + 8``
+       crossing of a pass, without and with LOOP; RESULT must be STOPPED up
+       to ``R_L + 5`` and DONE from ``R_L + 6`` on without LOOP, and STOPPED
+       with LOOP
+     - none
+     - CORE 8
+   * - ``top_lane_run_bc0``
+     - CRC errors on one lane in three crossings in a row whose last has BCN
+       0, 1 or 2, with the BC0 header intact, so the lane keeps its tap at the
+       BC0 crossing; the third bad frame must unalign the lane and count one
+       loss in its LOST field in every case
      - none
      - CORE 8
    * - ``numpy_window``

@@ -538,9 +538,11 @@ void test_stress(Bench& bench) {
   stress.run(crossings(bench, 400), 2);
 }
 
-// STOP in each cycle of the last played crossing L of a single pass, from
-// R_L + 2 to R_L + 8. A STOP during the pass makes it the last one and ends
-// playback with STOPPED, while PLAYING clears and RESULT is set in R_L + 8.
+// STOP in each cycle of the last played crossing L of a pass, from R_L + 2 to
+// R_L + 8, first without and then with LOOP. The end of the pass is decided in
+// R_L + 7, so a STOP acting in A + 1 wins only up to A = R_L + 5. Later, a
+// single pass has already ended with DONE, while a loop is waiting again and
+// the STOP ends that wait.
 void test_spy_stop_last(Bench& bench) {
   auto& rng = bench.rng();
   int core = bench.core();
@@ -566,22 +568,59 @@ void test_spy_stop_last(Bench& bench) {
   int oldest = static_cast<int>(DCT_SPY_POSITION_OLDEST(position));
   bench.write(DCT_REG_PLAY_LANES_LO, (1u << bench.lanes().lanes()) - 1);
 
-  for (int offset = 2; offset <= 8; ++offset) {
-    bench.write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(oldest) | DCT_SPY_PLAY_LENGTH(1));
-    bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
-    bench.run_until([&] { return bench.model().spy().playing && bench.model().spy().end_pending; }, 9 * 40,
-                    "the played crossing");
-    uint64_t access = bench.model_base() + bench.model().spy().played_r + static_cast<uint64_t>(offset);
-    bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP);
-    wait_idle("the end of playback");
-    uint32_t status = bench.read(DCT_REG_SPY_STATUS);
-    std::printf("STOP with access cycle R_L + %d: RESULT %u\n", offset, DCT_SPY_STATUS_RESULT(status));
+  for (uint32_t loop : {0u, DCT_SPY_PLAY_LOOP}) {
+    for (int offset = 2; offset <= 8; ++offset) {
+      bench.write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(oldest) | DCT_SPY_PLAY_LENGTH(1) | loop);
+      bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY);
+      bench.run_until([&] { return bench.model().spy().played_any; }, 9 * 200, "the played crossing");
+      uint64_t access = bench.model_base() + bench.model().spy().played_r + static_cast<uint64_t>(offset);
+      bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP);
+      wait_idle("the end of playback");
+      uint32_t result = DCT_SPY_STATUS_RESULT(bench.read(DCT_REG_SPY_STATUS));
+      std::printf("STOP with access cycle R_L + %d%s: RESULT %u\n", offset, loop ? ", loop" : "", result);
+
+      // the rule itself, apart from the model
+      uint32_t expected = loop || offset <= 5 ? DCT_PLAY_RESULT_STOPPED : DCT_PLAY_RESULT_DONE;
+      if (result != expected)
+        bench.error("STOP at R_L + " + std::to_string(offset) + (loop ? " with LOOP" : "") + ": RESULT " +
+                    std::to_string(result) + ", expected " + std::to_string(expected));
+    }
   }
   bench.run_crossings(10);
 }
 
+// Three bad frames in a row around a BC0 crossing, on a lane that stays
+// aligned and keeps its tap there. Only a good frame resets the run, so the
+// third bad frame unaligns the lane wherever the BC0 crossing falls, and the
+// lane is bad until it relocks one orbit later. The third bad frame has BCN 0,
+// 1 or 2. The model decides every frame; the test also reads the lane's LOST
+// field.
+void test_lane_run_bc0(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  const int lane = 3;
+  for (uint32_t last = 0; last <= 2; ++last) {
+    bring_up(bench, kOrbit, [](int l) { return l % 5; });
+    uint64_t crossing = bench.current_crossing() + 4;
+    while (bench.lanes().bcn(crossing) != last) ++crossing;
+    for (uint64_t k = crossing - 2; k <= crossing; ++k) bench.lanes().inject(lane, k, LaneError::kCrc);
+
+    // lane 0 runs at skew 0, so crossing k is at the alignment point from base + 9k + 4
+    uint64_t read_point = bench.lanes().base() + 9 * crossing + 4;
+    bench.run(read_point + 9 * (kOrbit + 2) + 80 - bench.cycle());
+    uint32_t lost = DCT_MON_LANE_LOST(bench.read(static_cast<uint16_t>(DCT_REG_MON_LANE(lane))));
+    std::printf("third bad frame on BCN %u: lane %d LOST %u\n", last, lane, lost);
+    if (lost != 1)
+      bench.error("third bad frame on BCN " + std::to_string(last) + ": lane " + std::to_string(lane) + " LOST " +
+                  std::to_string(lost) + ", expected 1");
+  }
+  bench.run_crossings(4);
+}
+
 TestRegistration stress_test("top_stress", test_stress);
 TestRegistration spy_stop_last_test("top_spy_stop_last", test_spy_stop_last);
+TestRegistration lane_run_bc0_test("top_lane_run_bc0", test_lane_run_bc0);
 
 }  // namespace
 
