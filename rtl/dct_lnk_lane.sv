@@ -260,9 +260,16 @@ module dct_lnk_lane
         aligned_q <= align_lane_lock_aligned;
         bad_run_q <= '0;
       end else if (relock_take) begin
+        // The run of bad frames goes on across a relock, and only a good frame ends it
         tap_q <= relock_tap;
         aligned_q <= 1'b1;
-        bad_run_q <= '0;
+        if (run_ends) begin
+          bad_run_q <= '0;
+        end else if (checked_bad) begin
+          bad_run_q <= bad_run_q + 1'b1;
+        end else if (timing_lane_check) begin
+          bad_run_q <= '0;
+        end
       end else if (run_ends) begin
         aligned_q <= 1'b0;
         bad_run_q <= '0;

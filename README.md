@@ -360,7 +360,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | dct_spy is not in the netlist test, and dct_mon is in neither `make pnr` nor the netlist test | they were built while the layout runs went on; dct_mon joins `make pnr` with one line in `syn/pnr/units.mk` |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
-| `top_lane_run_bc0` and `top_stress_s3` fail | a lane that keeps its tap at a BC0 crossing behaves as if its bad-frame run restarted there, so three bad frames in a row whose last has BCN 0 or 1 leave it aligned and count no loss, where the specification resets the run only on a good frame and unaligns the lane on the third; in `top_stress_s3` the bad frames are played entries with invalid words for that lane, in `top_lane_run_bc0` live CRC errors |
 | `top_stress` leaves some stimulus out | no upset in a shadow row while a checksum walk runs, commit targets not one or two orbits ahead, no uncorrectable-row or failed-commit spy trigger and no ORBIT_LEN write in mid-traffic, because the model cannot time the walk or those events; LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open |
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
