@@ -14,6 +14,20 @@ PYTHON ?= python3
 
 export TMPDIR ?= /tmp
 
+# Compiler cache for the generated C++. Verilator's makefiles put $(OBJCACHE)
+# in front of every compile, and a mutant copy or a rebuild after a small RTL
+# change leaves most files as they were. The cache lives under build/, paths
+# are hashed relative to the tree so that the copies under build/mutants/ hit
+# the product's entries, and the precompiled headers that Verilator includes
+# with -include need the two sloppiness settings.
+OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+export CCACHE_MAXSIZE ?= 4G
+
 # BUILD=full or BUILD=lite on the command line selects one build
 ifeq ($(origin BUILD),command line)
   SELECTED_BUILDS := $(BUILD)
