@@ -111,10 +111,14 @@ build/test-unit/%/Vtb: FORCE
 
 # A binary that failed to build makes its tests fail in the runner, so the
 # summary still covers the whole manifest. The builds overlap because each
-# spends minutes in a single Verilator process.
+# spends minutes in a single Verilator process. Every top-level test writes its
+# coverage data for make coverage, and the old data goes first so that a report
+# never mixes two runs.
 test:
 	-@$(MAKE) --no-print-directory -k -j$(TB_PARALLEL) test-bins
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test dv/tests.list
+	@rm -rf $(COVERAGE_DIR)/data
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test \
+	  --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
 
 # Formal proofs
 .PHONY: formal

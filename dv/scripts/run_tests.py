@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import signal
 import subprocess
 import sys
@@ -11,6 +12,7 @@ import time
 from pathlib import Path
 
 DEFAULT_TIMEOUT = 600
+TESTBENCH = re.compile(r"build/tb-\w+/Vdct_tb")
 
 
 def parse_manifest(path):
@@ -40,6 +42,12 @@ def parse_manifest(path):
         names.add(test["name"])
         tests.append(test)
     return tests
+
+
+def with_coverage(command, name, data_dir):
+    """The command with a coverage data file given to its top-level testbench, if it runs one."""
+    data = Path(data_dir) / f"{name}.dat"
+    return TESTBENCH.sub(lambda match: f"{match.group()} +coverage={data}", command, count=1)
 
 
 def run_test(test, log_dir):
@@ -75,6 +83,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--log-dir", default="build/test")
     parser.add_argument("--only", nargs="*", help="run only these tests")
+    parser.add_argument("--coverage-dir",
+                        help="every top-level testbench writes its coverage data here, one file per test")
     args = parser.parse_args()
 
     try:
@@ -94,6 +104,11 @@ def main():
         print("run_tests: the manifest lists no tests")
         print("test: 0 passed, 1 failed")
         return 1
+
+    if args.coverage_dir:
+        Path(args.coverage_dir).mkdir(parents=True, exist_ok=True)
+        for test in tests:
+            test["command"] = with_coverage(test["command"], test["name"], args.coverage_dir)
 
     log_dir = Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
