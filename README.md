@@ -81,21 +81,23 @@ its configuration.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 `.ci/run` installs the Python packages (numpy, reedsolo, galois) into a venv
-under `build/` and expects Verilator, slang, Yosys and SymbiYosys on the PATH.
+under `build/`, installs ccache with apt if it is missing, expects Verilator,
+slang, Yosys and SymbiYosys on the PATH, and prints the wall and CPU time of
+every target.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full and the lite build, waivers in `rtl/lint/` |
 | `make elab` | Yosys reads both builds and fails on a latch, a loop, an undriven or a multiply driven net |
-| `make test` | every unit and top-level test in `dv/tests.list` |
+| `make test` | every unit and top-level test in `dv/tests.list`, the top-level tests writing coverage data |
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
 | `make model` | Murphi model of the table access protocol (outside CI) |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make coverage` | line, branch and cover point coverage of every top-level test, merged over the full, lite and CORE 8 builds (see Coverage below) |
+| `make coverage` | merges and reports the line, branch and cover point coverage that the top-level tests of `make test` wrote on the full, lite and CORE 8 builds (see Coverage below) |
 | `make synth` | full-size synthesis and timing on ASAP7 (outside CI) |
 | `make pnr` | layout of every unit at `CORE=8` on ASAP7, then the report check (outside CI) |
 | `make netlist-test` | the synthesized `CORE=8` netlist of dct_top in Icarus against the RTL run of the same stimulus (outside CI) |
@@ -109,10 +111,13 @@ generated C++ at `-O1`, which cut a full build from 243 s of Verilator and
 
 ### Coverage
 
-`make coverage` builds the three testbenches again with `--coverage-line` and
-`--coverage-user` (`build/cov-*`), runs every top-level test of
-`dv/tests.list` on them, merges the data with `verilator_coverage` and reports
-it per RTL file with `dv/scripts/coverage.py`. Verilator has no separate
+The three testbenches are built with `--coverage-line` and `--coverage-user`,
+and `make test` has every top-level test of `dv/tests.list` write its own
+data file to `build/coverage/data/`. `make coverage` merges those files with
+`verilator_coverage` and reports them per RTL file with
+`dv/scripts/coverage.py`. Without data from `make test` it builds the
+testbenches and runs the top-level tests itself. The data belongs to the
+last `make test`, so after an RTL change both run again. Verilator has no separate
 branch option. Its line coverage counts a point at the start of every
 statement block and at each arm of `if`, `else if`, `else` and `case`
 (reported as lines), and a taken and a not-taken point for an `if` without
