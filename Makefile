@@ -94,7 +94,11 @@ UNIT_BINS := $(foreach unit,$(UNITS),build/test-unit/$(unit)/Vtb)
 
 # The generated C++ compiles at -O1 rather than Verilator's default -Os. The
 # codec testbench then built in 20% less CPU time and ran in 45% less.
-VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -fno-reorder \
+# Verilator would otherwise concatenate its output into as many files as there
+# are build jobs. With --output-groups 0 every build writes the same files
+# whatever JOBS is, so a mutant copy, which builds with one job, finds the
+# unchanged files in the compiler cache.
+VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --output-groups 0 --assert -fno-reorder \
   --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/common \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
