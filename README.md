@@ -130,37 +130,54 @@ in `dv/coverage/exclusions.tsv`. The unit tests do not add to the figures.
 
 ### Run times
 
-Measured with `JOBS=2` and `taskset -c` on two cores of the shared
-development machine (8 cores), while other builds kept its load between 17
-and 24, so every process got a fraction of a core. The wall times are
-therefore two to four times what an idle two-core machine needs, and the CPU
-time is the better guide. Targets that did not finish in the measuring
-window are given by their parts.
+CI has 120 minutes on a machine that may have only two cores, and the
+requirements aim it at half an hour. `.ci/run` prints the wall time and the
+CPU time (user and system, of every process the target waited for) of each
+target. The figures below were taken with `JOBS=2` on the shared 8-core
+development machine while other builds and layouts kept its load between 20
+and 25, so a process got only a fraction of a core. The wall times there are
+two to four times what an idle two-core machine needs, and the CPU time is
+the better guide: a two-core machine needs at least half of it as wall time.
 
-| Target or part | Wall time | CPU time |
-| --- | ---: | ---: |
-| `make lint` (both builds side by side) | 302 s | 230 s |
-| `make elab`, full build (fails, see the known issues) | 148 s | 101 s |
-| `make elab`, lite build (fails likewise) | 160 s | 75 s |
-| `make formal` (sby runs up to 4 engines on the two cores) | 2,737 s | 885 s |
-| full testbench build: Verilator, C++, link | not timed whole | 69 + 321 + 35 s |
-| CORE 8 testbench build | 402 s | 220 s |
-| coverage builds: CORE 8, then full and lite side by side | 1,045 s, 1,976 s | 314 s, 1,065 s |
-| coverage runs: the 20 CORE 8 tests (3 jobs), the 21 full and lite tests (5 jobs) | 74 s, 236 s | 101 s, 701 s |
-| one full-build test (`top_smoke`, `top_latency`, `top_commit_random` with 40 commits) | | 5, 10, about 80 s (160 s measured at -Os) |
-| `make test`, `make mutants`, `make coverage` whole | not finished | |
+| Target | CPU time before | CPU time now | Wall time now, two cores | Measured by |
+| --- | ---: | ---: | ---: | --- |
+| `make lint` | 230 s | 236 s | 585 s | `.ci/run`, clean clone, `taskset -c` on two cores |
+| `make elab` | 176 s | 151 s | 227 s | as above |
+| `make test` | not measured alone (see below) | about 2,200 s of builds, measured, and about 3,800 s of runs, estimated | not finished in the measuring window | builds: as above; runs: the per-test times of the eight-core run, a third more for coverage on the top-level tests, and the memory and codec runs measured at `-O1` |
+| `make coverage` | about 4,700 s (own builds and a second run of every top-level test) | merge and report only, not reached in the measuring window | | |
+| `make formal` | 885 s | 885 s, unchanged (one engine per task already) | not reached in the measuring window | the earlier two-core measurement |
+| `make mutants` | 7,535 s | 1,890 s (30 mutants: 28 killed, m11 proved equivalent, m32 survived as waived) | 18 min in two parts | `make mutants` in the working tree after the product's builds, in two parts: 8 rows with their baselines (585 s), then the other 22 without (1,244 s), plus about 60 s for the two baselines left out |
 
-A clean-clone `.ci/run` on the same machine with nothing else running, after
-the spy and the monitor landed, took 101 s for `make lint`, 122 s for `make
-elab`, 1,091 s for `make test` (105 entries) and 457 s for `make formal`
-(wall times, all cores). Those targets and the first ten minutes of `make
-mutants` used 7,605 s of CPU time. `make mutants` alone, run after them on the
-same clone, took 1,965 s and 7,535 s of CPU time (four mutants at a time, one
-compile job each).
+Together that comes to about 9,200 s of CPU time, so a two-core machine
+with nothing else running needs at least 77 minutes, and somewhat more
+because a single Verilator process or the last long test can leave one core
+idle. The clean-clone `.ci/run` on two cores of the loaded machine, of this branch
+before the testbench objects, `--output-groups 0` and the m28 change, had used
+4,114 s of CPU time in 82 minutes when it was stopped at the end of the
+measuring window. It was then in the runs of `make test`, 89 entries had
+started, and no finished log showed a failure.
 
-Before the build settings changed, Verilator alone took 243 s of CPU on the
-full build and wrote 171 MB of C++ (54 MB now), and the last clean-clone CI
-run took 2,821 s on 8 cores.
+Before, the CPU time of `make test` was not measured alone. Lint, elab, test,
+formal and the first ten minutes of `make mutants` of a clean-clone run on
+all eight cores used 7,605 s together, and `make test` took 1,091 s of wall
+time there.
+
+The changes behind the new figures, each measured on its own with `JOBS=2`:
+
+| Change | Part measured | Before | Now |
+| --- | --- | ---: | ---: |
+| The memory unit testbench takes the top-level build settings (`-O3`, `--unroll-count 16`, C++ at `-O1`) | CORE 16 build (`make build/test-unit/mem/Vtb`) | 145 MB of C++ in 132 files; stopped after 860 s with 11 files compiled | 30 MB, 192 s |
+| | `mem_core16` run | 225 s of wall time on eight cores | 110 s |
+| The three CORE 8 memory entries share one binary (`build/test-unit/mem8/Vtb`) | builds of the CORE 8 memory testbench (76 MB of C++ each before) | 3 | 1 |
+| Unit testbenches compile their C++ at `-O1` instead of `-Os` | codec build, `codec` run | 68 s, 42 s | 55 s, 24 s |
+| Coverage is counted in the normal testbench builds | CORE 8 build | 248 s, and 314 s more for the separate coverage build | 342 s |
+| | `top_commit_scrub_ue` run | 13.9 s | 18.4 s |
+| ccache, one object per testbench file, `--output-groups 0` | CORE 8 mutant build | 342 s from scratch | 44 to 55 s of wall time; 80% to 88% of all mutant compiles hit the cache |
+| m28 runs `top_random_core8` instead of `top_ties` | mutant build | full testbench | CORE 8 testbench |
+
+Counting coverage makes a top-level test about a third slower and a testbench
+build about 40% dearer, which is much less than building the three
+testbenches again and running every top-level test a second time.
 
 ## Measured results
 
@@ -281,7 +298,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | --- | --- |
 | `top_spy_reset` fails on the full build | after the reset in mid-playback the design locks one orbit before the model does (output headers carry orbit 1 where the model expects 0) and every later frame differs in its orbit and CRC; the CORE 8 entry passes. The likely cause is the two cycles after the post-reset clear in which the design already looks for BC0 and the model does not, which a BC0 header of the running lanes can hit; not confirmed |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
-| `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage is not measured with the spy and the monitor | `make coverage` was last run in parts before those units and their tests landed, so dct_spy and dct_mon have no coverage figure yet |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
@@ -299,6 +315,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
-| CI takes more than half an hour, and is not yet well inside its limit on two cores | a clean-clone `.ci/run` on the 8-core development machine took 1.7 min for lint, 2 min for elab, 18 min for test and 7.6 min for formal, and those four and the first ten minutes of `make mutants` used 7,605 s of CPU time, so on two cores they alone need about an hour; `make mutants` used another 7,535 s of CPU time, so a two-core run would take about two hours, at the limit; the whole run on two cores was not measured |
+| CI takes more than half an hour, and its time on two cores is estimated, not measured whole | the parts add up to about 9,200 s of CPU time (see Run times), at least 77 minutes on an idle two-core machine, inside the 120-minute limit but not well inside it and far from the half hour of the requirements; most of it is the top-level tests of `make test` (about 3,300 s with coverage counting) and the testbench builds (about 2,200 s). A clean-clone `.ci/run` on two cores could not finish on the loaded development machine |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
