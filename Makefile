@@ -14,6 +14,20 @@ PYTHON ?= python3
 
 export TMPDIR ?= /tmp
 
+# Compiler cache for the generated C++. Verilator's makefiles put $(OBJCACHE)
+# in front of every compile, and a mutant copy or a rebuild after a small RTL
+# change leaves most files as they were. The cache lives under build/, paths
+# are hashed relative to the tree so that the copies under build/mutants/ hit
+# the product's entries, and the precompiled headers that Verilator includes
+# with -include need the two sloppiness settings.
+OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+export CCACHE_MAXSIZE ?= 4G
+
 # BUILD=full or BUILD=lite on the command line selects one build
 ifeq ($(origin BUILD),command line)
   SELECTED_BUILDS := $(BUILD)
@@ -77,8 +91,16 @@ elab-%: FORCE
 # build/test-unit/NAME/Vtb and runs from the manifest dv/tests.list.
 UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_BINS := $(foreach unit,$(UNITS),build/test-unit/$(unit)/Vtb)
-VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -fno-reorder \
-  --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/common
+
+# The generated C++ compiles at -O1 rather than Verilator's default -Os. The
+# codec testbench then built in 20% less CPU time and ran in 45% less.
+# Verilator would otherwise concatenate its output into as many files as there
+# are build jobs. With --output-groups 0 every build writes the same files
+# whatever JOBS is, so a mutant copy, which builds with one job, finds the
+# unchanged files in the compiler cache.
+VERILATOR_SIM_FLAGS := --cc --exe --build --build-jobs $(JOBS) --output-groups 0 --assert -fno-reorder \
+  --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/common \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 test-bins: $(UNIT_BINS)
 
@@ -88,15 +110,19 @@ build/test-unit/%/Vtb: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build unit $*"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Mdir $(@D) --prefix Vtb -o Vtb \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_FLAGS_$*) -Mdir $(@D) --prefix Vtb -o Vtb \
 	  -f dv/unit/$*/tb.f > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
 # A binary that failed to build makes its tests fail in the runner, so the
 # summary still covers the whole manifest. The builds overlap because each
-# spends minutes in a single Verilator process.
+# spends minutes in a single Verilator process. Every top-level test writes its
+# coverage data for make coverage, and the old data goes first so that a report
+# never mixes two runs.
 test:
 	-@$(MAKE) --no-print-directory -k -j$(TB_PARALLEL) test-bins
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test dv/tests.list
+	@rm -rf $(COVERAGE_DIR)/data
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test \
+	  --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
 
 # Formal proofs
 .PHONY: formal
