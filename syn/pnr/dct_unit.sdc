@@ -12,10 +12,26 @@ set io_max_delay [expr {0.3 * $clk_period}]
 set input_min_delay 20
 set output_min_delay 0
 
+# Neighbour clock
+# The flops on the far side of a port sit behind their own unit's clock tree,
+# and a balanced top-level tree gives them about the insertion delay of ours.
+# We therefore time every port from the clock at one of our own flops
+# (-reference_pin), which follows the tree at every corner once the clock is
+# propagated and is the ideal edge before that. Timed from the ideal clock, a
+# port-to-flop path lost the whole insertion delay on hold, and a
+# flop-to-port path was charged the tree on one end only.
+set reference_flop ""
+foreach flop [get_cells -hierarchical -filter "ref_name =~ DFF*"] {
+  if { $reference_flop == "" || [get_full_name $flop] < [get_full_name $reference_flop] } {
+    set reference_flop $flop
+  }
+}
+set reference_pin [get_pins -of_objects $reference_flop -filter "name == CLK"]
+
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max_delay -clock clk $inputs
-set_input_delay -min $input_min_delay -clock clk $inputs
-set_output_delay -max $io_max_delay -clock clk [all_outputs]
-set_output_delay -min $output_min_delay -clock clk [all_outputs]
+set_input_delay -max $io_max_delay -clock clk -reference_pin $reference_pin $inputs
+set_input_delay -min $input_min_delay -clock clk -reference_pin $reference_pin $inputs
+set_output_delay -max $io_max_delay -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_min_delay -clock clk -reference_pin $reference_pin [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 [all_outputs]

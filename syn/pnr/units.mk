@@ -3,6 +3,7 @@
 # One line a unit, smallest first: run name, module, parameters
 PNR_UNITS := \
   dct_cfg:dct_cfg:CORE=8/EGM_EN=1/SPY_EN=0 \
+  dct_mon:dct_mon:CORE=8 \
   dct_mem_slice_jet:dct_mem_slice:ROWS=32/TABLE_JET=1 \
   dct_mem_slice_cal:dct_mem_slice:ROWS=8/TABLE_JET=0 \
   dct_out:dct_out:CORE=8/EGM_EN=1 \
