@@ -49,13 +49,21 @@ def read_corners(path):
     return paths, unrouted
 
 
-def peak_memory_gb(path):
+def time_and_memory(path):
+    """Wall-clock hours and peak memory in GB of the layout, from GNU time -v."""
     if not path.is_file():
         raise Missing(f"missing {path}")
-    match = re.search(r"Maximum resident set size \(kbytes\): (\d+)", path.read_text())
-    if not match:
+    text = path.read_text()
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not memory:
         raise Missing(f"no peak memory in {path}")
-    return int(match.group(1)) / 1024 / 1024
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    if not wall:
+        raise Missing(f"no wall-clock time in {path}")
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds / 3600, int(memory.group(1)) / 1024 / 1024
 
 
 def check_unit(build, name, max_cells):
@@ -73,13 +81,16 @@ def check_unit(build, name, max_cells):
                        ["finish__design__instance__count__stdcell", "finish__design__instance__area"])
     route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     paths, unrouted = read_corners(reports / "6_dct_corners.rpt")
+    hours, memory = time_and_memory(unit / "time.log")
     figures = {
+        "synth_cells": synth_cells,
         "cells": finish["finish__design__instance__count__stdcell"],
         "area": finish["finish__design__instance__area"],
         "drc": route["detailedroute__route__drc_errors"],
         "unrouted": unrouted,
         "paths": paths,
-        "memory": peak_memory_gb(unit / "time.log"),
+        "hours": hours,
+        "memory": memory,
     }
 
     failures = []
@@ -101,9 +112,9 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "unrouted",
-              "peak GB", "result")
-    print("{:<20} {:>7} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7}  {}".format(*header))
+    header = ("unit", "synth", "placed", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
+              "unrouted", "hours", "peak GB", "result")
+    print("{:<20} {:>7} {:>7} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>5} {:>7}  {}".format(*header))
     failed = 0
     details = []
     for name in args.units:
@@ -113,11 +124,12 @@ def main():
             figures, failures = None, [str(problem)]
         if figures:
             slacks = [figures["paths"][(check, corner)]["slack"] for corner in CORNERS for check in ("setup", "hold")]
-            print("{:<20} {:>7} {:>9.0f} {:>9.1f} {:>8.1f} {:>9.1f} {:>8.1f} {:>5} {:>8} {:>7.1f}  {}".format(
-                name, figures["cells"], figures["area"], *slacks, figures["drc"], figures["unrouted"],
-                figures["memory"], "FAIL" if failures else "pass"))
+            print("{:<20} {:>7} {:>7} {:>9.0f} {:>9.1f} {:>8.1f} {:>9.1f} {:>8.1f} {:>5} {:>8} {:>5.2f} {:>7.1f}  {}".format(
+                name, figures["synth_cells"], figures["cells"], figures["area"], *slacks, figures["drc"],
+                figures["unrouted"], figures["hours"], figures["memory"], "FAIL" if failures else "pass"))
         else:
-            print(f"{name:<20} {'-':>7} {'-':>9} {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>5} {'-':>8} {'-':>7}  FAIL")
+            print(f"{name:<20} {'-':>7} {'-':>7} {'-':>9} {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>5} {'-':>8} {'-':>5} "
+                  f"{'-':>7}  FAIL")
         if failures:
             failed += 1
             details.extend(f"{name}: {failure}" for failure in failures)
