@@ -213,12 +213,31 @@ Even at the reduced region size the whole design is far past 40,000 cells, so
 `make pnr` lays out every unit on its own at `CORE=8` (a 16 x 16 grid with 16
 lanes). The table memory is laid out as its CAL slice, its JET slice and the
 maintenance engine (`dct_mem_slice` with 8 and with 32 rows, and
-`dct_mem_maint`). Every unit uses the one config `syn/pnr/config.mk` and the
-one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns clock, 834 ps maximum input and
-output delays, 20 ps minimum input delay and 0 minimum output delay on every
-port, and no timing exception. A unit is one line in `syn/pnr/Makefile.inc`,
-run one at a time with `PNR_CORES=2` threads. A unit over 40,000 cells after
-synthesis is not placed and fails the check.
+`dct_mem_maint`), and dct_mon is a unit of its own. Every unit uses the one
+config `syn/pnr/config.mk` and the one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns
+clock, 834 ps maximum input and output delays, 20 ps minimum input delay and 0
+minimum output delay on every port, and no timing exception. A unit is one
+line in `syn/pnr/units.mk`, run one at a time with `PNR_CORES=2` threads. A
+unit over 40,000 cells after synthesis is not placed and fails the check.
+
+The port delays are timed from the clock pin of one flop of the unit (the DFF
+with the lowest instance name, given to `set_input_delay` and
+`set_output_delay` as `-reference_pin`). The flop on the far side of a port
+belongs to a neighbouring unit and sits behind its own clock tree, and a
+balanced top-level tree gives it about the insertion delay of ours. Before
+clock tree synthesis the reference pin sees the ideal edge. Afterwards the
+port delays start where the propagated clock reaches that flop, at each corner
+separately. With delays timed from the ideal clock, as the first version of
+the SDC had them, a port-to-flop hold check lost the whole insertion delay and
+dct_out ran out of hold buffers in clock tree synthesis. We did not use a
+virtual clock with a fixed source latency, because one figure cannot follow
+the tree at both the WC and the BC corner.
+
+Compared with the ideal-clock version, a port-to-flop path gets the insertion
+delay d of the reference flop added to its arrival (setup tighter by d, hold
+looser by d). A flop-to-port path gets d added to its required time (setup
+looser by d, hold tighter by d), and a port-to-port path is unchanged. The
+looser flop-to-port setup check is listed in the known issues.
 
 `make pnr` ends with `syn/pnr/check_reports.py`, which reads the flow's
 reports and fails on a missing report or section, on any router DRC
@@ -283,8 +302,10 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
-| dct_spy and dct_mon are not in `make pnr` or the netlist test | they were built while the layout runs went on; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
+| dct_spy is not in `make pnr`, and dct_spy and dct_mon are not in the netlist test | they were built while the layout runs went on; dct_mon is a `make pnr` unit now |
 | The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
+| Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
+| The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
 | The cycle in which a new ORBIT_LEN applies is not specified | the RTL takes it when word 8 of the previous crossing is in the alignment register, the model when word 0 reaches the alignment point; a write right at a crossing boundary may differ by one cycle, and a write in the 3 cycles before a playback decision can make the spy predict the wrong BCN for that decision |
