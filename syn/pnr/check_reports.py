@@ -49,6 +49,52 @@ def read_corners(path):
     return paths, unrouted
 
 
+def port_delay_gaps(sdc_path, verilog_path):
+    """Ports of the routed unit that lack a -min or a -max input or output delay."""
+    for path in (sdc_path, verilog_path):
+        if not path.is_file():
+            raise Missing(f"missing {path}")
+    ports = {"input": [], "output": []}
+    declaration = re.compile(r"\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^\s;]+)\s*;")
+    for line in verilog_path.read_text().splitlines():
+        if line.startswith("endmodule"):
+            break
+        match = declaration.match(line)
+        if match:
+            direction, msb, lsb, name = match.groups()
+            if msb is None:
+                ports[direction].append(name)
+            else:
+                low, high = sorted((int(msb), int(lsb)))
+                ports[direction].extend(f"{name}[{bit}]" for bit in range(low, high + 1))
+    if not ports["input"] or not ports["output"]:
+        raise Missing(f"no port declarations in {verilog_path}")
+
+    clocks = set()
+    delays = {"input": {}, "output": {}}
+    setting = re.compile(r"set_(input|output)_delay\s.*\s-(min|max)\s.*\[get_ports \{([^}]*)\}\]\s*$")
+    for line in sdc_path.read_text().splitlines():
+        if line.startswith("create_clock"):
+            clocks.update(re.findall(r"\[get_ports \{([^}]*)\}\]", line))
+        match = setting.match(line)
+        if match:
+            direction, min_max, names = match.groups()
+            for name in names.split():
+                delays[direction].setdefault(name, set()).add(min_max)
+    if not clocks:
+        raise Missing(f"no clock in {sdc_path}")
+
+    gaps = []
+    for direction in ("input", "output"):
+        for name in ports[direction]:
+            if name in clocks:
+                continue
+            for min_max in ("min", "max"):
+                if min_max not in delays[direction].get(name, set()):
+                    gaps.append(f"{name} ({direction}, -{min_max})")
+    return gaps
+
+
 def time_and_memory(path):
     """Wall-clock hours and peak memory in GB of the layout, from GNU time -v."""
     if not path.is_file():
@@ -81,6 +127,8 @@ def check_unit(build, name, max_cells):
                        ["finish__design__instance__count__stdcell", "finish__design__instance__area"])
     route = read_json(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
     paths, unrouted = read_corners(reports / "6_dct_corners.rpt")
+    results = unit / "results" / "asap7" / name / "base"
+    gaps = port_delay_gaps(results / "6_final.sdc", results / "6_final.v")
     hours, memory = time_and_memory(unit / "time.log")
     figures = {
         "synth_cells": synth_cells,
@@ -94,6 +142,8 @@ def check_unit(build, name, max_cells):
     }
 
     failures = []
+    if gaps:
+        failures.append(f"{len(gaps)} port delays missing, first {', '.join(gaps[:4])}")
     if figures["drc"] != 0:
         failures.append(f"{figures['drc']} router DRC violations")
     if unrouted != 0:
