@@ -241,8 +241,9 @@ looser flop-to-port setup check is listed in the known issues.
 
 `make pnr` ends with `syn/pnr/check_reports.py`, which reads the flow's
 reports and fails on a missing report or section, on any router DRC
-violation, on any unrouted net and on negative setup or hold slack at either
-corner. The slack is taken from the routed design with its extracted
+violation, on any unrouted net, on a port of the routed netlist without both a
+minimum and a maximum delay in the final SDC, and on negative setup or hold
+slack at either corner. The slack is taken from the routed design with its extracted
 parasitics at the slow (WC) and the fast (BC) corner by
 `syn/pnr/corner_report.tcl`. `make pnr PNR_RUN="dct_cfg dct_out"` runs only
 the named units.
