@@ -248,26 +248,27 @@ parasitics at the slow (WC) and the fast (BC) corner by
 `syn/pnr/corner_report.tcl`. `make pnr PNR_RUN="dct_cfg dct_out"` runs only
 the named units.
 
-| Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Result |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| dct_cfg | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | pass |
-| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,213 | | | | | | | | | not laid out yet |
-| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | not laid out yet |
-| dct_out | 13,148 | | | | | | | | | fails in clock tree synthesis: hold repair stops at the buffer limit with 2,948 buffers and -96 ps left |
-| dct_mem_maint | 14,289 | | | | | | | | | not laid out yet |
-| dct_srt | 37,866 | | | | | | | | | not laid out yet |
-| dct_egm | 60,111 | | | | | | | | | over 40,000 cells |
-| dct_lnk | 84,688 | | | | | | | | | over 40,000 cells |
-| dct_sum | 96,910 | | | | | | | | | over 40,000 cells |
-| dct_cal | 104,009 | | | | | | | | | over 40,000 cells |
-| dct_jet | 130,234 | | | | | | | | | over 40,000 cells |
+| Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Time | Peak memory (GB) | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; not yet run again with the current SDC |
+| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | | | | | | | | | | | running |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | not laid out yet |
+| dct_out | 12,920 | | | | | | | | | | | running (clock tree synthesis now ends with no hold violation) |
+| dct_mem_maint | 14,289 | | | | | | | | | | | not laid out yet |
+| dct_mon | 24,291 | | | | | | | | | | | not laid out yet |
+| dct_srt | 37,866 | | | | | | | | | | | not laid out yet |
+| dct_egm | 60,111 | | | | | | | | | | | over 40,000 cells |
+| dct_lnk | 84,688 | | | | | | | | | | | over 40,000 cells |
+| dct_sum | 96,910 | | | | | | | | | | | over 40,000 cells |
+| dct_cal | 104,009 | | | | | | | | | | | over 40,000 cells |
+| dct_jet | 130,234 | | | | | | | | | | | over 40,000 cells |
 
-All figures are from `make pnr`. "Cells placed" leaves out fill cells, and
-area is the standard-cell area. The worst dct_cfg setup path runs from
-`paddr` through 35 cells to a banked parameter register. The worst hold paths
-start at `rst_n` (WC) and at the response of the spy register window (BC). The
-layout of dct_cfg took 1 h 45 min on two threads of a busy machine and peaked
-at 2.3 GB.
+All figures are from `make pnr` and its check, `make pnr-check`. "Cells
+placed" leaves out fill cells, area is the standard-cell area, and time and
+memory are those of the layout after synthesis, on two threads of a busy
+machine. With the first SDC the worst dct_cfg setup path ran from `paddr`
+through 35 cells to a banked parameter register, and the worst hold paths
+started at `rst_n` (WC) and at the response of the spy register window (BC).
 
 `make netlist-test` synthesizes dct_top at `CORE=8` unit by unit with the same
 config and runs the `CORE=8` testbench test `top_netlist`, which configures a
