@@ -300,8 +300,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make coverage` is not in the CI command | it builds the three testbenches again with coverage and runs every top-level test a second time, about 20 more minutes on two cores, and CI without it already runs past the half hour of the requirements (see Run times); it runs as its own target |
 | Coverage is not measured with the spy and the monitor | `make coverage` was last run in parts before those units and their tests landed, so dct_spy and dct_mon have no coverage figure yet |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
-| dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
-| `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
+| dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
+| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | the CAL slice, dct_mem_maint, dct_mon, dct_srt and dct_cfg again were not run for lack of time; a layout takes about an hour on two threads of the shared machine, of which pin access alone took 19 to 35 minutes in each routing step |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
 | dct_spy is not in `make pnr`, and dct_spy and dct_mon are not in the netlist test | they were built while the layout runs went on; dct_mon is a `make pnr` unit now |
