@@ -250,13 +250,13 @@ the named units.
 
 | Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Time | Peak memory (GB) | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; not yet run again with the current SDC |
-| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | | | | | | | | | | | running |
-| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | not laid out yet |
-| dct_out | 12,920 | | | | | | | | | | | running (clock tree synthesis now ends with no hold violation) |
-| dct_mem_maint | 14,289 | | | | | | | | | | | not laid out yet |
-| dct_mon | 24,291 | | | | | | | | | | | not laid out yet |
-| dct_srt | 37,866 | | | | | | | | | | | not laid out yet |
+| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; queued again with the current SDC behind dct_mem_maint |
+| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +415 ps worst setup and +15.6 ps worst hold |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | queued behind the JET slice |
+| dct_out | 12,920 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +766 ps worst setup and +17.2 ps worst hold |
+| dct_mem_maint | 14,289 | | | | | | | | | | | queued behind the CAL slice |
+| dct_mon | 24,291 | | | | | | | | | | | queued behind dct_out |
+| dct_srt | 37,866 | | | | | | | | | | | queued behind dct_mon |
 | dct_egm | 60,111 | | | | | | | | | | | over 40,000 cells |
 | dct_lnk | 84,688 | | | | | | | | | | | over 40,000 cells |
 | dct_sum | 96,910 | | | | | | | | | | | over 40,000 cells |
