@@ -11,6 +11,7 @@ PNR_UNITS := \
   dct_cfg:dct_cfg:CORE=8/EGM_EN=1/SPY_EN=0 \
   dct_jet_glue:dct_jet:CORE=8:dct_jet_strip/dct_jet_seed/dct_jet_pileup/dct_jet_calib \
   dct_mem_glue:dct_mem:CORE=8:dct_mem_slice/dct_mem_maint \
+  dct_mon:dct_mon:CORE=8 \
   dct_mem_slice_jet:dct_mem_slice:ROWS=32/TABLE_JET=1 \
   dct_mem_slice_cal:dct_mem_slice:ROWS=8/TABLE_JET=0 \
   dct_lnk_glue:dct_lnk:CORE=8:dct_lnk_lane/dct_lnk_align/dct_lnk_timing/dct_lnk_store \

@@ -249,39 +249,59 @@ Even at the reduced region size the whole design is far past 40,000 cells, so
 `make pnr` lays out every unit on its own at `CORE=8` (a 16 x 16 grid with 16
 lanes). The table memory is laid out as its CAL slice, its JET slice and the
 maintenance engine (`dct_mem_slice` with 8 and with 32 rows, and
-`dct_mem_maint`). Every unit uses the one config `syn/pnr/config.mk` and the
-one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns clock, 834 ps maximum input and
-output delays, 20 ps minimum input delay and 0 minimum output delay on every
-port, and no timing exception. A unit is one line in `syn/pnr/units.mk`,
-run one at a time with `PNR_CORES=2` threads. A unit over 40,000 cells after
-synthesis is not placed and fails the check.
+`dct_mem_maint`), and dct_mon is a unit of its own. Every unit uses the one
+config `syn/pnr/config.mk` and the one SDC `syn/pnr/dct_unit.sdc`: a 2.78 ns
+clock, 834 ps maximum input and output delays, 20 ps minimum input delay and 0
+minimum output delay on every port, and no timing exception. A unit is one
+line in `syn/pnr/units.mk`, run one at a time with `PNR_CORES=2` threads. A
+unit over 40,000 cells after synthesis is not placed and fails the check.
+
+The port delays are timed from the clock pin of one flop of the unit (the DFF
+with the lowest instance name, given to `set_input_delay` and
+`set_output_delay` as `-reference_pin`). The flop on the far side of a port
+belongs to a neighbouring unit and sits behind its own clock tree, and a
+balanced top-level tree gives it about the insertion delay of ours. Before
+clock tree synthesis the reference pin sees the ideal edge. Afterwards the
+port delays start where the propagated clock reaches that flop, at each corner
+separately. With delays timed from the ideal clock, as the first version of
+the SDC had them, a port-to-flop hold check lost the whole insertion delay and
+dct_out ran out of hold buffers in clock tree synthesis. We did not use a
+virtual clock with a fixed source latency, because one figure cannot follow
+the tree at both the WC and the BC corner.
+
+Compared with the ideal-clock version, a port-to-flop path gets the insertion
+delay d of the reference flop added to its arrival (setup tighter by d, hold
+looser by d). A flop-to-port path gets d added to its required time (setup
+looser by d, hold tighter by d), and a port-to-port path is unchanged. The
+looser flop-to-port setup check is listed in the known issues.
 
 `make pnr` ends with `syn/pnr/check_reports.py`, which reads the flow's
 reports and fails on a missing report or section, on any router DRC
-violation, on any unrouted net and on negative setup or hold slack at either
-corner. The slack is taken from the routed design with its extracted
+violation, on any unrouted net, on a port of the routed netlist without both a
+minimum and a maximum delay in the final SDC, and on negative setup or hold
+slack at either corner. The slack is taken from the routed design with its extracted
 parasitics at the slow (WC) and the fast (BC) corner by
 `syn/pnr/corner_report.tcl`. `make pnr PNR_RUN="dct_cfg dct_out"` runs only
 the named units.
 
-| Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Result |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| dct_cfg | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | pass |
-| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,213 | | | | | | | | | not laid out yet |
-| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | not laid out yet |
-| dct_out | 13,148 | | | | | | | | | fails in clock tree synthesis: hold repair stops at the buffer limit with 2,948 buffers and -96 ps left |
-| dct_mem_maint | 14,289 | | | | | | | | | not laid out yet |
-| dct_spy (with 12 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39) | 37,114 | | | | | | | | | not laid out yet |
-| dct_srt | 37,866 | | | | | | | | | not laid out yet |
-| dct_egm | 60,111 | | | | | | | | | over 40,000 cells |
+| Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Time | Peak memory (GB) | Result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; queued again with the current SDC behind dct_mem_maint |
+| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +415 ps worst setup and +15.6 ps worst hold |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | queued behind the JET slice |
+| dct_out | 12,920 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +766 ps worst setup and +17.2 ps worst hold |
+| dct_mem_maint | 14,289 | | | | | | | | | | | queued behind the CAL slice |
+| dct_mon | 24,291 | | | | | | | | | | | queued behind dct_out |
+| dct_spy (with 12 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39) | 37,114 | | | | | | | | | | | not laid out yet |
+| dct_srt | 37,866 | | | | | | | | | | | queued behind dct_mon |
+| dct_egm | 60,111 | | | | | | | | | | | over 40,000 cells |
 
-All figures are from `make pnr`, and the cells after synthesis of dct_spy
-from `make pnr-synth-dct_spy`. "Cells placed" leaves out fill cells, and
-area is the standard-cell area. The worst dct_cfg setup path runs from
-`paddr` through 35 cells to a banked parameter register. The worst hold paths
-start at `rst_n` (WC) and at the response of the spy register window (BC). The
-layout of dct_cfg took 1 h 45 min on two threads of a busy machine and peaked
-at 2.3 GB.
+All figures are from `make pnr` and its check, `make pnr-check`. "Cells
+placed" leaves out fill cells, area is the standard-cell area, and time and
+memory are those of the layout after synthesis, on two threads of a busy
+machine. With the first SDC the worst dct_cfg setup path ran from `paddr`
+through 35 cells to a banked parameter register, and the worst hold paths
+started at `rst_n` (WC) and at the response of the spy register window (BC).
 
 #### Units split for layout
 
@@ -371,14 +391,16 @@ reedsolo and galois check the codec, NumPy the sums.
 | dct_mon_counter, dct_lnk_lane, dct_lnk_store, dct_jet_strip and dct_srt_net are under 90% of their own lines or branches | the total is over the target, and the target is not set per file. The saturating update of dct_mon_counter is reached only in its unit test. The others were not looked at |
 | Two points of dct_spy_ring count no hit although the tests use them | the row select arms for ring words 0 to 5 (see Coverage); they stay in the figures as missed |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
-| dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
-| `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
+| dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
+| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | the CAL slice, dct_mem_maint, dct_mon, dct_srt and dct_cfg again were not run for lack of time; a layout takes about an hour on two threads of the shared machine, of which pin access alone took 19 to 35 minutes in each routing step |
 | dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
 | The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 31 have not been started |
 | Some layout units have more port bits than a die sized from their cells has room for pins | estimated, not run: a square core at 40% utilization of the synthesized area, with a pin on every second M4 or M5 track, has about 2,000 slots on `dct_lnk_glue` (20,250 port bits), 1,700 on `dct_jet_glue` (14,296), 1,900 on `dct_mem_glue` (11,510), 3,500 on `dct_cal_glue` (6,906) and 3,800 on `dct_lnk_store` (6,389); pin placement will likely fail on these unless the config gives them a larger die or more pin layers |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
-| dct_spy is not in the netlist test, and dct_mon is in neither `make pnr` nor the netlist test | they were built while the layout runs went on; dct_mon joins `make pnr` with one line in `syn/pnr/units.mk` |
+| dct_spy and dct_mon are not in the netlist test | they were built while the layout runs went on |
+| Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
+| The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
 | `top_stress` leaves some stimulus out | no upset in a shadow row while a checksum walk runs, commit targets not one or two orbits ahead, no uncorrectable-row or failed-commit spy trigger and no ORBIT_LEN write in mid-traffic, because the model cannot time the walk or those events; LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open |
