@@ -175,37 +175,53 @@ run took 2,821 s on 8 cores.
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant); m15 and m25 had moved lines, were given their new lines and were run again on their own, both killed | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | measured before the spy and the monitor landed: lines 95.9% (631 of 658 points), branches 97.4% (701 of 720) over the 41 top-level tests of the three builds then listed, 41 of 43 cover points; the two missed ones (a lane lost and a commit requested while the old bank drains) are hit by `top_drain_lane_loss` and `top_drain_commit`, run alone on the CORE 8 coverage build. Not measured again with the spy, the monitor and their tests | the steps of `make coverage`, run in parts |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
-with slang) and times the assembled full-size netlist with OpenSTA at the
-slow corner, data pins only, with port delays of 0.834 ns (max) and 0 (min).
-It was last run before the final change to dct_out (a result copy register),
-the e/gamma sorter and the registered swap decision. dct_srt alone was
-synthesized again after the sorter change (`make build/synth/full/dct_srt.v`,
-before: 223,282 cells, 19,657 flops, 26,045 um2) and timed alone with
-`syn/synth/report.tcl` and the same constraints, so its slack is taken at its
-own ports. The other rows, and the dct_top row, predate both changes.
+with slang), then the top level with the units as black boxes, and times the
+assembled full-size netlist with OpenSTA at the slow corner, data pins only,
+with port delays of 0.834 ns (max) and 0 (min). Every unit gets the parameters
+that dct_top passes to it in the build. The figures below are from one run of
+`make synth SYNTH_CORES=2` on the RTL of commit dac83a9, which took 84 minutes
+on a busy machine, 24 of them in OpenSTA. A unit whose RTL changes after that
+commit has to be synthesized again, and the assembled design timed again,
+before its row and the dct_top row stand.
 
-| Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) |
-| --- | ---: | ---: | ---: | ---: |
-| dct_lnk | 192,436 | 34,366 | 28,081 | 1074 |
-| dct_cal | 233,664 | 12,795 | 27,864 | 1545 |
-| dct_egm | 178,917 | 14,658 | 21,795 | 1556 |
-| dct_jet | 325,241 | 30,642 | 40,175 | 1508 |
-| dct_sum | 173,601 | 7,627 | 19,554 | 1566 |
-| dct_srt | 56,113 | 4,784 | 6,782 | 1188 (alone) |
-| dct_out | 11,107 | 2,612 | 1,752 | 1374 |
-| dct_mem (with 40 fakeram7_64x256) | 234,007 | 23,881 | 92,644 | 387 |
-| dct_cfg | 5,304 | 534 | 667 | 840 |
-| dct_top | 1,577,566 | 146,774 | 258,578 | 387 |
-| dct_spy (with 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39), alone | 65,187 | 6,613 | 89,421 | 781 |
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
+| --- | ---: | ---: | --- | ---: | ---: |
+| dct_lnk | 203,201 | 34,619 | | 28,764 | 1082 |
+| dct_cal | 233,664 | 12,795 | | 27,864 | 1643 |
+| dct_egm | 182,032 | 14,658 | | 22,077 | 1578 |
+| dct_jet | 325,241 | 30,642 | | 40,175 | 1508 |
+| dct_sum | 173,601 | 7,627 | | 19,554 | 1566 |
+| dct_srt | 56,113 | 4,784 | | 6,782 | 1581 |
+| dct_out | 13,332 | 3,350 | | 2,145 | 1363 |
+| dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 610 |
+| dct_cfg | 5,837 | 586 | | 710 | 747 |
+| dct_mon | 33,829 | 3,599 | | 4,230 | 1691 |
+| dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1088 |
+| dct_top, full build | 1,534,331 | 143,386 | 71 | 335,260 | 610 |
+| dct_top, lite build | | | | | not run |
 
-dct_spy was synthesized on its own after the other rows (`make
-build/synth/full/dct_spy.v`, then `syn/synth/report.tcl` on that netlist),
-with hold +24 ps (ideal clock) and 1,281 pins over the slew or capacitance
-limits before buffering. The full design with the spy has not been
-synthesized and timed as a whole since, so the dct_top row is without it.
+The area counts the macros. A unit's slack is the worst over the endpoints in
+that unit, taken in the assembled design, so the path may start in another
+unit. The top level itself holds the reset synchronizer (5 cells) and its
+output ports have +1735 ps. No endpoint fails setup, and the worst hold slack
+is +17 ps with an ideal clock.
+
+The worst path (+610 ps, 29 cells) starts at the crossing phase register of
+the timing generator in dct_lnk, runs through the CAL read request that
+dct_cal forms from it and the write enable of the maintenance engine in
+dct_mem, and ends at the write-back row register of a CAL slice. Two of its
+nets are unbuffered before placement (fanout 92 on the read request and 58 on
+the write enable) and take 590 ps and 311 ps of it.
+
+OpenSTA reports 11,474 slew or capacitance violations on 11,456 pins before
+buffering. Of these pins, 8,467 are asynchronous set and reset pins on the
+unbuffered reset net, and 2,989 are other cell pins (1,824 in dct_lnk, 909 in
+dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in dct_cfg, 1 at the top level).
+Synthesis places no buffers, so these are expected here and are left to the
+layout, which buffers the nets.
 
 ### Layout at the reduced size
 
@@ -259,13 +275,18 @@ fails on an unknown `out_valid`, `out_data`, `pready`, `pslverr` or `irq`, and
 on any difference from the RTL run in those outputs and in `prdata` of a read.
 The RTL run itself compares every frame with the reference model.
 
-The netlist of dct_top at `CORE=8` has about 642,000 cells (dct_mem alone
-109,609). Icarus needs 6.9 GB and 4 minutes to compile it and 2.5 GB to run
-it. The last run passed: 3,663 cycles with 246 APB transfers and 370 output
-frames (8 of them with jets or sums), every control output known from the
-release of reset on, and every compared output equal to the RTL run, which in
-turn matched the reference model on all 370 frames. The Icarus run took about
-50 minutes on a busy machine.
+dct_spy and dct_mon are units of the test like the others, and dct_cfg is
+synthesized with `SPY_EN=1` as dct_top passes it. The testbench has its own
+model of the spy's fakeram7_2048x39, and the netlist runs name that macro,
+which the layout config leaves out. The last passing run was made before
+these changes, with dct_spy and dct_mon outside the unit list and dct_cfg at
+`SPY_EN=0`. It took 3,663 cycles with 246 APB transfers and 370 output frames
+(8 of them with jets or sums), every control output was known from the
+release of reset on, and every compared output equalled the RTL run, which
+in turn matched the reference model on all 370 frames. That netlist had about
+642,000 cells (dct_mem alone 109,609). Icarus needed 6.9 GB and 4 minutes to
+compile it, 2.5 GB and about 50 minutes on a busy machine to run it. The
+test has not yet passed with the current unit list.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -283,17 +304,18 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
-| dct_spy and dct_mon are not in `make pnr` or the netlist test | they were built while the layout runs went on; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
+| dct_spy and dct_mon are not in `make pnr` | they were built while the layout runs went on; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
+| `make netlist-test` has not passed with dct_spy and dct_mon as units | they joined its unit list after its last passing run, and the run with them had not finished when this was written |
+| The lite build has not been through `make synth` with the current RTL | only the full build was run after the last RTL changes, for lack of time |
 | The dct_mem glue outside the slices and the engine (read-data OR, event counters) is not laid out | only the slices and dct_mem_maint are layout units |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
-| dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
 | The cycle in which a new ORBIT_LEN applies is not specified | the RTL takes it when word 8 of the previous crossing is in the alignment register, the model when word 0 reaches the alignment point; a write right at a crossing boundary may differ by one cycle, and a write in the 3 cycles before a playback decision can make the spy predict the wrong BCN for that decision |
 | The first cycle whose lane words are used after the post-reset clear is not stated exactly | the RTL starts looking for BC0 two cycles before the model does; tests keep BC0 headers away from the end of the clear |
 | The old `wb_dropped` field of `mem_mon_event` is 5 bits | a bank clear that drops corrections in more than 31 slices in one cycle would wrap it; only the memory unit testbench reads that field, and the monitor counts from `mem_mon_counts` |
 | Two pending upsets in one SRAM position are not tested at the top level | the monitor model assumes one pending upset per position, so the write-back replace rule is covered only by the memory unit tests |
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
-| 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
+| 11,456 pins break slew or capacitance limits in `make synth` | 8,467 of them are set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour, and is not yet well inside its limit on two cores | a clean-clone `.ci/run` on the 8-core development machine took 1.7 min for lint, 2 min for elab, 18 min for test and 7.6 min for formal, and those four and the first ten minutes of `make mutants` used 7,605 s of CPU time, so on two cores they alone need about an hour; `make mutants` used another 7,535 s of CPU time, so a two-core run would take about two hours, at the limit; the whole run on two cores was not measured |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
