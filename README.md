@@ -209,8 +209,8 @@ unit. The top level itself holds the reset synchronizer (5 cells) and its
 output ports have +1735 ps. No endpoint fails setup, and the worst hold slack
 is +17 ps with an ideal clock.
 
-The worst path (+610 ps, 25 logic cells) starts at the crossing phase register of
-the timing generator in dct_lnk, runs through the CAL read request that
+The worst path (+610 ps, 25 logic cells) starts at the crossing phase register
+of the timing generator in dct_lnk, runs through the CAL read request that
 dct_cal forms from it and the write enable of the maintenance engine in
 dct_mem, and ends at the write-back row register of a CAL slice. Two of its
 nets are unbuffered before placement (fanout 92 on the read request and 58 on
