@@ -285,8 +285,9 @@ these changes, with dct_spy and dct_mon outside the unit list and dct_cfg at
 release of reset on, and every compared output equalled the RTL run, which
 in turn matched the reference model on all 370 frames. That netlist had about
 642,000 cells (dct_mem alone 109,609). Icarus needed 6.9 GB and 4 minutes to
-compile it, 2.5 GB and about 50 minutes on a busy machine to run it. The
-test has not yet passed with the current unit list.
+compile it, 2.5 GB and about 50 minutes on a busy machine to run it. With
+dct_spy (37,114 cells) and dct_mon (24,291 cells) as units, the netlist has
+about 680,000 cells. The test has not yet passed with this unit list.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -303,7 +304,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | dct_out fails `make pnr` in clock tree synthesis | about 580 flops take input ports directly, and the 20 ps minimum input delay, timed from an ideal clock, leaves them about 100 ps short of hold once the clock tree adds its latency; the minimum input delay should include the sending unit's clock latency, which is not yet decided |
 | `make pnr` has laid out dct_cfg only | the CAL and JET slices, dct_mem_maint and dct_srt are under 40,000 cells but were not run for lack of time (dct_cfg alone took 1 h 45 min) |
 | dct_egm, dct_lnk, dct_sum, dct_cal and dct_jet are not laid out | 60,111 to 130,234 cells each at `CORE=8`, over the 40,000-cell limit of one layout run; they need a finer split |
-| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
+| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (about 680,000 cells) is compiled and simulated in Icarus at once |
 | dct_spy and dct_mon are not in `make pnr` | they were built while the layout runs went on; each joins `make pnr` with one line in `syn/pnr/Makefile.inc` |
 | `make netlist-test` has not passed with dct_spy and dct_mon as units | they joined its unit list after its last passing run, and the run with them had not finished when this was written |
 | The lite build has not been through `make synth` with the current RTL | only the full build was run after the last RTL changes, for lack of time |
