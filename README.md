@@ -211,37 +211,53 @@ testbenches again and running every top-level test a second time.
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant); m15 and m25 had moved lines, were given their new lines and were run again on their own, both killed | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 96.6% (820 of 849 points), branches 98.0% (886 of 904), 90 of 90 cover points hit, over all 84 top-level entries of `dv/tests.list` on the full, lite and CORE 8 coverage builds, spy and monitor tests included; `top_spy_reset` on the full build fails as listed in the known issues and its data is counted. Per-file figures are in Coverage above | the steps of `make coverage`, run in parts (one build at a time, each build's tests started as soon as it was built) |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +387 ps, 0 failing endpoints, hold +16 ps (ideal clock) | `make synth` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
-with slang) and times the assembled full-size netlist with OpenSTA at the
-slow corner, data pins only, with port delays of 0.834 ns (max) and 0 (min).
-It was last run before the final change to dct_out (a result copy register),
-the e/gamma sorter and the registered swap decision. dct_srt alone was
-synthesized again after the sorter change (`make build/synth/full/dct_srt.v`,
-before: 223,282 cells, 19,657 flops, 26,045 um2) and timed alone with
-`syn/synth/report.tcl` and the same constraints, so its slack is taken at its
-own ports. The other rows, and the dct_top row, predate both changes.
+with slang), then the top level with the units as black boxes, and times the
+assembled full-size netlist with OpenSTA at the slow corner, data pins only,
+with port delays of 0.834 ns (max) and 0 (min). Every unit gets the parameters
+that dct_top passes to it in the build. The figures below are from one run of
+`make synth SYNTH_CORES=2` on the RTL of commit dac83a9, which took 84 minutes
+on a busy machine, 24 of them in OpenSTA. A unit whose RTL changes after that
+commit has to be synthesized again, and the assembled design timed again,
+before its row and the dct_top row stand.
 
-| Unit | Cells | Flops | Area (um2) | Worst setup slack (ps) |
-| --- | ---: | ---: | ---: | ---: |
-| dct_lnk | 192,436 | 34,366 | 28,081 | 1074 |
-| dct_cal | 233,664 | 12,795 | 27,864 | 1545 |
-| dct_egm | 178,917 | 14,658 | 21,795 | 1556 |
-| dct_jet | 325,241 | 30,642 | 40,175 | 1508 |
-| dct_sum | 173,601 | 7,627 | 19,554 | 1566 |
-| dct_srt | 56,113 | 4,784 | 6,782 | 1188 (alone) |
-| dct_out | 11,107 | 2,612 | 1,752 | 1374 |
-| dct_mem (with 40 fakeram7_64x256) | 234,007 | 23,881 | 92,644 | 387 |
-| dct_cfg | 5,304 | 534 | 667 | 840 |
-| dct_top | 1,577,566 | 146,774 | 258,578 | 387 |
-| dct_spy (with 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39), alone | 65,187 | 6,613 | 89,421 | 781 |
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
+| --- | ---: | ---: | --- | ---: | ---: |
+| dct_lnk | 203,201 | 34,619 | | 28,764 | 1082 |
+| dct_cal | 233,664 | 12,795 | | 27,864 | 1643 |
+| dct_egm | 182,032 | 14,658 | | 22,077 | 1578 |
+| dct_jet | 325,241 | 30,642 | | 40,175 | 1508 |
+| dct_sum | 173,601 | 7,627 | | 19,554 | 1566 |
+| dct_srt | 56,113 | 4,784 | | 6,782 | 1581 |
+| dct_out | 13,332 | 3,350 | | 2,145 | 1363 |
+| dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 610 |
+| dct_cfg | 5,837 | 586 | | 710 | 747 |
+| dct_mon | 33,829 | 3,599 | | 4,230 | 1691 |
+| dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1088 |
+| dct_top, full build | 1,534,331 | 143,386 | 71 | 335,260 | 610 |
+| dct_top, lite build | | | | | not run |
 
-dct_spy was synthesized on its own after the other rows (`make
-build/synth/full/dct_spy.v`, then `syn/synth/report.tcl` on that netlist),
-with hold +24 ps (ideal clock) and 1,281 pins over the slew or capacitance
-limits before buffering. The full design with the spy has not been
-synthesized and timed as a whole since, so the dct_top row is without it.
+The area counts the macros. A unit's slack is the worst over the endpoints in
+that unit, taken in the assembled design, so the path may start in another
+unit. The top level itself holds the reset synchronizer (5 cells) and its
+output ports have +1735 ps. No endpoint fails setup, and the worst hold slack
+is +17 ps with an ideal clock.
+
+The worst path (+610 ps, 25 logic cells) starts at the crossing phase register
+of the timing generator in dct_lnk, runs through the CAL read request that
+dct_cal forms from it and the write enable of the maintenance engine in
+dct_mem, and ends at the write-back row register of a CAL slice. Two of its
+nets are unbuffered before placement (fanout 92 on the read request and 58 on
+the write enable) and take 590 ps and 311 ps of it.
+
+OpenSTA reports 11,474 slew or capacitance violations on 11,456 pins before
+buffering. Of these pins, 8,467 are asynchronous set and reset pins on the
+unbuffered reset net, and 2,989 are other cell pins (1,824 in dct_lnk, 909 in
+dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in dct_cfg, 1 at the top level).
+Synthesis places no buffers, so these are expected here and are left to the
+layout, which buffers the nets.
 
 ### Layout at the reduced size
 
@@ -372,13 +388,19 @@ fails on an unknown `out_valid`, `out_data`, `pready`, `pslverr` or `irq`, and
 on any difference from the RTL run in those outputs and in `prdata` of a read.
 The RTL run itself compares every frame with the reference model.
 
-The netlist of dct_top at `CORE=8` has about 642,000 cells (dct_mem alone
-109,609). Icarus needs 6.9 GB and 4 minutes to compile it and 2.5 GB to run
-it. The last run passed: 3,663 cycles with 246 APB transfers and 370 output
-frames (8 of them with jets or sums), every control output known from the
-release of reset on, and every compared output equal to the RTL run, which in
-turn matched the reference model on all 370 frames. The Icarus run took about
-50 minutes on a busy machine.
+dct_spy and dct_mon are units of the test like the others, and dct_cfg is
+synthesized with `SPY_EN=1` as dct_top passes it. The testbench has its own
+model of the spy's fakeram7_2048x39, and the netlist runs name that macro,
+which the layout config leaves out. The last passing run was made before
+these changes, with dct_spy and dct_mon outside the unit list and dct_cfg at
+`SPY_EN=0`. It took 3,663 cycles with 246 APB transfers and 370 output frames
+(8 of them with jets or sums), every control output was known from the
+release of reset on, and every compared output equalled the RTL run, which
+in turn matched the reference model on all 370 frames. That netlist had about
+642,000 cells (dct_mem alone 109,609). Icarus needed 6.9 GB and 4 minutes to
+compile it, 2.5 GB and about 50 minutes on a busy machine to run it. With
+dct_spy (37,114 cells) and dct_mon (24,291 cells) as units, the netlist has
+about 680,000 cells. The test has not yet passed with this unit list.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -397,16 +419,16 @@ reedsolo and galois check the codec, NumPy the sums.
 | The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 31 have not been started |
 | Some layout units have more port bits than a die sized from their cells has room for pins | estimated, not run: a square core at 40% utilization of the synthesized area, with a pin on every second M4 or M5 track, has about 2,000 slots on `dct_lnk_glue` (20,250 port bits), 1,700 on `dct_jet_glue` (14,296), 1,900 on `dct_mem_glue` (11,510), 3,500 on `dct_cal_glue` (6,906) and 3,800 on `dct_lnk_store` (6,389); pin placement will likely fail on these unless the config gives them a larger die or more pin layers |
-| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (642,000 cells) is compiled and simulated in Icarus at once |
-| dct_spy and dct_mon are not in the netlist test | they were built while the layout runs went on |
+| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (about 680,000 cells) is compiled and simulated in Icarus at once |
+| `make netlist-test` has not passed with dct_spy and dct_mon as units | they joined its unit list after its last passing run, and the run with them had not finished when this was written |
+| The lite build has not been through `make synth` with the current RTL | only the full build was run after the last RTL changes, for lack of time |
 | Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
-| dct_mon is not synthesized or timed | its event pipeline (two adds a stage, one saturating 32-bit add per counter) is planned for the clock but has not been through `make synth` |
 | `top_stress` leaves some stimulus out | no upset in a shadow row while a checksum walk runs, commit targets not one or two orbits ahead, no uncorrectable-row or failed-commit spy trigger and no ORBIT_LEN write in mid-traffic, because the model cannot time the walk or those events; LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open |
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
-| 6,103 pins break slew or capacitance limits before buffering | synthesis without placement does not buffer; to be checked by the layout |
+| 11,456 pins break slew or capacitance limits in `make synth` | 8,467 of them are set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour, and its time on two cores is estimated, not measured whole | the parts add up to about 9,200 s of CPU time (see Run times), at least 77 minutes on an idle two-core machine, inside the 120-minute limit but not well inside it and far from the half hour of the requirements; most of it is the top-level tests of `make test` (about 3,300 s with coverage counting) and the testbench builds (about 2,200 s). A clean-clone `.ci/run` on two cores could not finish on the loaded development machine |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
