@@ -211,21 +211,23 @@ testbenches again and running every top-level test a second time.
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant); m15 and m25 had moved lines, were given their new lines and were run again on their own, both killed | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 96.6% (820 of 849 points), branches 98.0% (886 of 904), 90 of 90 cover points hit, over all 84 top-level entries of `dv/tests.list` on the full, lite and CORE 8 coverage builds, spy and monitor tests included; `top_spy_reset` on the full build fails as listed in the known issues and its data is counted. Per-file figures are in Coverage above | the steps of `make coverage`, run in parts (one build at a time, each build's tests started as soon as it was built) |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon | `make synth` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon, on the last RTL | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
 with slang), then the top level with the units as black boxes, and times the
 assembled full-size netlist with OpenSTA at the slow corner, data pins only,
 with port delays of 0.834 ns (max) and 0 (min). Every unit gets the parameters
-that dct_top passes to it in the build. The figures below are from one run of
-`make synth SYNTH_CORES=2` on the RTL of commit dac83a9, which took 84 minutes
-on a busy machine, 24 of them in OpenSTA. A unit whose RTL changes after that
-commit has to be synthesized again, and the assembled design timed again,
-before its row and the dct_top row stand.
+that dct_top passes to it in the build. The figures below come from one run
+of `make synth SYNTH_CORES=2` on the RTL of commit dac83a9, which took 84
+minutes on a busy machine (24 of them in OpenSTA), and a second run on the
+RTL of commit 489a9d3, the last RTL change. The second run synthesized
+again the four units whose RTL had changed in between (dct_lnk, dct_cfg,
+dct_mem and dct_spy) and the top level, kept the netlists of the other units,
+whose RTL had not changed, and timed the assembled design again.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | --- | ---: | ---: |
-| dct_lnk | 203,201 | 34,619 | | 28,764 | 1082 |
+| dct_lnk | 203,318 | 34,633 | | 28,758 | 1247 |
 | dct_cal | 233,664 | 12,795 | | 27,864 | 1643 |
 | dct_egm | 182,032 | 14,658 | | 22,077 | 1578 |
 | dct_jet | 325,241 | 30,642 | | 40,175 | 1508 |
@@ -233,10 +235,10 @@ before its row and the dct_top row stand.
 | dct_srt | 56,113 | 4,784 | | 6,782 | 1581 |
 | dct_out | 13,332 | 3,350 | | 2,145 | 1363 |
 | dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 610 |
-| dct_cfg | 5,837 | 586 | | 710 | 747 |
+| dct_cfg | 5,814 | 587 | | 707 | 740 |
 | dct_mon | 33,829 | 3,599 | | 4,230 | 1691 |
-| dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1088 |
-| dct_top, full build | 1,534,331 | 143,386 | 71 | 335,260 | 610 |
+| dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1128 |
+| dct_top, full build | 1,534,425 | 143,401 | 71 | 335,250 | 610 |
 | dct_top, lite build | | | | | not run |
 
 The area counts the macros. A unit's slack is the worst over the endpoints in
@@ -252,10 +254,11 @@ dct_mem, and ends at the write-back row register of a CAL slice. Two of its
 nets are unbuffered before placement (fanout 92 on the read request and 58 on
 the write enable) and take 590 ps and 311 ps of it.
 
-OpenSTA reports 11,474 slew or capacitance violations on 11,456 pins before
-buffering. Of these pins, 8,467 are asynchronous set and reset pins on the
-unbuffered reset net, and 2,989 are other cell pins (1,824 in dct_lnk, 909 in
-dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in dct_cfg, 1 at the top level).
+OpenSTA reports slew or capacitance violations on 11,587 pins before
+buffering. In the first run, with 11,456 such pins, 8,467 were asynchronous
+set and reset pins on the unbuffered reset net and 2,989 other cell pins
+(1,824 in dct_lnk, 909 in dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in
+dct_cfg, 1 at the top level); the second run was not broken down.
 Synthesis places no buffers, so these are expected here and are left to the
 layout, which buffers the nets.
 
@@ -428,7 +431,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | `top_stress` leaves some stimulus out | no upset in a shadow row while a checksum walk runs, commit targets not one or two orbits ahead, no uncorrectable-row or failed-commit spy trigger and no ORBIT_LEN write in mid-traffic, because the model cannot time the walk or those events; LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open |
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
-| 11,456 pins break slew or capacitance limits in `make synth` | 8,467 of them are set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
+| 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour, and its time on two cores is estimated, not measured whole | the parts add up to about 9,200 s of CPU time (see Run times), at least 77 minutes on an idle two-core machine, inside the 120-minute limit but not well inside it and far from the half hour of the requirements; most of it is the top-level tests of `make test` (about 3,300 s with coverage counting) and the testbench builds (about 2,200 s). A clean-clone `.ci/run` on two cores could not finish on the loaded development machine |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
