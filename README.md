@@ -223,7 +223,10 @@ minutes on a busy machine (24 of them in OpenSTA), and a second run on the
 RTL of commit 489a9d3, the last RTL change. The second run synthesized
 again the four units whose RTL had changed in between (dct_lnk, dct_cfg,
 dct_mem and dct_spy) and the top level, kept the netlists of the other units,
-whose RTL had not changed, and timed the assembled design again.
+whose RTL had not changed, and timed the assembled design again. The lite
+build (`make synth-lite`) was run on the same RTL. Its units that get the
+same parameters as in the full build took the full build's netlists, and
+dct_srt, dct_out, dct_cfg and the top level were synthesized for it.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | --- | ---: | ---: |
@@ -239,7 +242,7 @@ whose RTL had not changed, and timed the assembled design again.
 | dct_mon | 33,829 | 3,599 | | 4,230 | 1691 |
 | dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1128 |
 | dct_top, full build | 1,534,425 | 143,401 | 71 | 335,250 | 610 |
-| dct_top, lite build | | | | | not run |
+| dct_top, lite build | 1,261,705 | 120,260 | 40 | 220,607 | 610 |
 
 The area counts the macros. A unit's slack is the worst over the endpoints in
 that unit, taken in the assembled design, so the path may start in another
@@ -424,7 +427,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | Some layout units have more port bits than a die sized from their cells has room for pins | estimated, not run: a square core at 40% utilization of the synthesized area, with a pin on every second M4 or M5 track, has about 2,000 slots on `dct_lnk_glue` (20,250 port bits), 1,700 on `dct_jet_glue` (14,296), 1,900 on `dct_mem_glue` (11,510), 3,500 on `dct_cal_glue` (6,906) and 3,800 on `dct_lnk_store` (6,389); pin placement will likely fail on these unless the config gives them a larger die or more pin layers |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (about 680,000 cells) is compiled and simulated in Icarus at once |
 | `make netlist-test` has not passed with dct_spy and dct_mon as units | they joined its unit list after its last passing run, and the run with them had not finished when this was written |
-| The lite build has not been through `make synth` with the current RTL | only the full build was run after the last RTL changes, for lack of time |
 | Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
