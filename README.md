@@ -15,6 +15,9 @@ shadow bank over APB4, and a commit swaps the banks at a named orbit once a
 checksum over the shadow bank matches. Every output frame carries the epoch of
 its configuration.
 
+Every feature below is built and tested. The block is not released yet,
+because `make pnr` has not laid out every unit (see Known issues).
+
 ## Block diagram
 
 ```
