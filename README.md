@@ -426,7 +426,8 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` has not laid out every unit under 40,000 cells with the current SDC | the CAL slice, dct_mem_maint, dct_mon, dct_srt and dct_cfg again were not run for lack of time; a layout takes about an hour on two threads of the shared machine, of which pin access alone took 19 to 35 minutes in each routing step |
 | dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
 | The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
-| The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 31 have not been started |
+| The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 16 have not been started |
+| The worst full-size path crosses three units in one cycle, and `make pnr` times it only in pieces | it runs from the phase register in dct_lnk through the CAL read request of dct_cal and the write enable of the maintenance engine to a CAL slice of dct_mem (+610 ps before placement, two unbuffered nets with fanout 92 and 58 in it); each unit layout sees only its own part against an 834 ps port delay. A register on the CAL read request or on the engine's busy input would cut it |
 | Some layout units have more port bits than a die sized from their cells has room for pins | estimated, not run: a square core at 40% utilization of the synthesized area, with a pin on every second M4 or M5 track, has about 2,000 slots on `dct_lnk_glue` (20,250 port bits), 1,700 on `dct_jet_glue` (14,296), 1,900 on `dct_mem_glue` (11,510), 3,500 on `dct_cal_glue` (6,906) and 3,800 on `dct_lnk_store` (6,389); pin placement will likely fail on these unless the config gives them a larger die or more pin layers |
 | `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (about 680,000 cells) is compiled and simulated in Icarus at once |
 | `make netlist-test` has not passed with dct_spy and dct_mon as units | they joined its unit list after its last passing run, and the run with them had not finished when this was written |
