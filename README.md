@@ -142,7 +142,7 @@ results). The points still missed there are not excluded:
 | `dct_mon_events.sv` | 21 of 21 | 4 of 4 | none |
 | `dct_mon_counter.sv` | 2 of 2 | 5 of 6 | the saturating arm of the count update, because a top-level run cannot fill a 32-bit counter or a 16-bit lane field; the monitor unit test reaches it with narrow counters |
 | `dct_spy.sv` | 62 of 63 | 28 of 28 | the `default` arm of the write decode, which every target of the window already names |
-| `dct_spy_ctrl.sv` | 32 of 32 | 61 of 62 | a STOP in the cycle in which playback ends by itself, so that the next state is neither waiting nor a pass |
+| `dct_spy_ctrl.sv` | 32 of 32 | 62 of 62 | none |
 | `dct_spy_ring.sv` | 25 of 27 | 34 of 36 | the group 0 and group 1 arms of the row select functions `pick_row` and `pick_out_row`. The capture tests read ring words 0 to 5, which those arms select, and check each against the testbench's own record, so we take the zero counts as the way Verilator counts a function that returns early. This was not investigated further |
 
 ### Run times
@@ -150,36 +150,28 @@ results). The points still missed there are not excluded:
 CI has 120 minutes on a machine that may have only two cores, and the
 requirements aim it at half an hour. `.ci/run` prints the wall time and the
 CPU time (user and system, of every process the target waited for) of each
-target. The figures below were taken with `JOBS=2` on the shared 8-core
-development machine while other builds and layouts kept its load between 20
-and 25, so a process got only a fraction of a core. The wall times there are
-two to four times what an idle two-core machine needs, and the CPU time is
-the better guide: a two-core machine needs at least half of it as wall time.
+target. The last clean-clone `.ci/run` was run with `taskset -c` on two cores
+of the 8-core development machine, so `nproc` and with it `JOBS` were 2,
+while two layouts and a synthesis run were kept on the other six cores. It
+passed in 4,524 s (75 minutes):
 
-| Target | CPU time before | CPU time now | Wall time now, two cores | Measured by |
-| --- | ---: | ---: | ---: | --- |
-| `make lint` | 230 s | 236 s | 585 s | `.ci/run`, clean clone, `taskset -c` on two cores |
-| `make elab` | 176 s | 151 s | 227 s | as above |
-| `make test` | not measured alone (see below) | about 2,200 s of builds, measured, and about 3,800 s of runs, estimated | not finished in the measuring window | builds: as above; runs: the per-test times of the eight-core run, a third more for coverage on the top-level tests, and the memory and codec runs measured at `-O1` |
-| `make coverage` | about 4,700 s (own builds and a second run of every top-level test) | merge and report only, not reached in the measuring window | | |
-| `make formal` | 885 s | 885 s, unchanged (one engine per task already) | not reached in the measuring window | the earlier two-core measurement |
-| `make mutants` | 7,535 s | 1,890 s (30 mutants: 28 killed, m11 proved equivalent, m32 survived as waived) | 18 min in two parts | `make mutants` in the working tree after the product's builds, in two parts: 8 rows with their baselines (585 s), then the other 22 without (1,244 s), plus about 60 s for the two baselines left out |
+| Target | Wall time | CPU time |
+| --- | ---: | ---: |
+| `make lint` | 117 s | 232 s |
+| `make elab` | 142 s | 152 s |
+| `make test` (9 testbench builds, 117 entries) | 2,815 s | 5,573 s |
+| `make coverage` (merge and report) | 6 s | 5 s |
+| `make formal` | 447 s | 753 s |
+| `make mutants` (30 rows and their baselines) | 964 s | 1,914 s |
+| venv and package set-up | 33 s | |
 
-Together that comes to about 9,200 s of CPU time, so a two-core machine
-with nothing else running needs at least 77 minutes, and somewhat more
-because a single Verilator process or the last long test can leave one core
-idle. The clean-clone `.ci/run` on two cores of the loaded machine, of this branch
-before the testbench objects, `--output-groups 0` and the m28 change, had used
-4,114 s of CPU time in 82 minutes when it was stopped at the end of the
-measuring window. It was then in the runs of `make test`, 89 entries had
-started, and no finished log showed a failure.
+The run before these changes, on all eight cores of the same machine, took
+101 s for lint, 122 s for elab, 1,091 s for test and 457 s for formal, which
+with the first ten minutes of `make mutants` used 7,605 s of CPU time, and
+`make mutants` alone used another 7,535 s. That run had no coverage, which
+then needed its own three builds and a second run of every top-level test.
 
-Before, the CPU time of `make test` was not measured alone. Lint, elab, test,
-formal and the first ten minutes of `make mutants` of a clean-clone run on
-all eight cores used 7,605 s together, and `make test` took 1,091 s of wall
-time there.
-
-The changes behind the new figures, each measured on its own with `JOBS=2`:
+The changes behind the shorter run, each measured on its own with `JOBS=2`:
 
 | Change | Part measured | Before | Now |
 | --- | --- | ---: | ---: |
@@ -201,7 +193,7 @@ testbenches again and running every top-level test a second time.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of every top-level test, counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in 104 of the 105 entries of `dv/tests.list` in a clean-clone `.ci/run` (full, lite and CORE 8 builds, spy and monitor tests included); `top_spy_reset` on the full build differed after a reset because the model took the end of the post-reset clear from the first completed transfer, four cycles late for a spy access; with the model counting the clear from the release it passes, run on its own | `make test` |
+| Output frames against the reference model | every frame equal | every frame equal in all 117 entries of `dv/tests.list` (97 top-level, on the full, lite and CORE 8 builds, spy, monitor, link timing and stress tests included) in the last clean-clone `.ci/run`; no entry is listed as a known issue | `make test` |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
@@ -212,8 +204,8 @@ testbenches again and running every top-level test a second time.
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant); m15 and m25 had moved lines, were given their new lines and were run again on their own, both killed | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 96.6% (820 of 849 points), branches 98.0% (886 of 904), 90 of 90 cover points hit, over all 84 top-level entries of `dv/tests.list` on the full, lite and CORE 8 coverage builds, spy and monitor tests included; `top_spy_reset` on the full build fails as listed in the known issues and its data is counted. Per-file figures are in Coverage above | the steps of `make coverage`, run in parts (one build at a time, each build's tests started as soon as it was built) |
+| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 96.7% (827 of 855 points), branches 98.1% (895 of 912), 90 of 90 cover points hit, over the 95 top-level entries of `dv/tests.list` that ran on the full, lite and CORE 8 builds in the last clean-clone `.ci/run`. Per-file figures are in Coverage above | `make test` and `make coverage` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon, on the last RTL | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -311,14 +303,14 @@ the named units.
 
 | Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Time | Peak memory (GB) | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; queued again with the current SDC behind dct_mem_maint |
+| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; not laid out again with the current SDC |
 | dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +415 ps worst setup and +15.6 ps worst hold |
-| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | queued behind the JET slice |
-| dct_out | 12,920 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +766 ps worst setup and +17.2 ps worst hold |
-| dct_mem_maint | 14,289 | | | | | | | | | | | queued behind the CAL slice |
-| dct_mon | 24,291 | | | | | | | | | | | queued behind dct_out |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | not laid out yet |
+| dct_out | 12,920 | 14,490 | 2,242 | +859.1 | +19.2 | +1466.4 | +17.1 | 0 | 0 | 1 h 08 min | 5.2 | pass |
+| dct_mem_maint | 14,289 | | | | | | | | | | | not laid out yet |
+| dct_mon | 24,291 | | | | | | | | | | | not laid out yet |
 | dct_spy (with 12 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39) | 37,114 | | | | | | | | | | | not laid out yet |
-| dct_srt | 37,866 | | | | | | | | | | | queued behind dct_mon |
+| dct_srt | 37,866 | | | | | | | | | | | not laid out yet |
 | dct_egm | 60,111 | | | | | | | | | | | over 40,000 cells |
 
 All figures are from `make pnr` and its check, `make pnr-check`. "Cells
@@ -423,7 +415,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | Two points of dct_spy_ring count no hit although the tests use them | the row select arms for ring words 0 to 5 (see Coverage); they stay in the figures as missed |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
-| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | the CAL slice, dct_mem_maint, dct_mon, dct_srt and dct_cfg again were not run for lack of time; a layout takes about an hour on two threads of the shared machine, of which pin access alone took 19 to 35 minutes in each routing step |
+| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | dct_out passes; the JET slice was still in detailed routing when this was written, and the CAL slice, dct_mem_maint, dct_mon, dct_srt, dct_spy and dct_cfg were not run again for lack of time. A layout of 10,000 to 13,000 cells takes about an hour on two threads, and the runs of one session ended with it |
 | dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
 | The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 16 have not been started |
@@ -438,6 +430,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
-| CI takes more than half an hour, and its time on two cores is estimated, not measured whole | the parts add up to about 9,200 s of CPU time (see Run times), at least 77 minutes on an idle two-core machine, inside the 120-minute limit but not well inside it and far from the half hour of the requirements; most of it is the top-level tests of `make test` (about 3,300 s with coverage counting) and the testbench builds (about 2,200 s). A clean-clone `.ci/run` on two cores could not finish on the loaded development machine |
+| CI takes more than half an hour | a clean-clone `.ci/run` limited to two cores took 75 minutes (see Run times), inside the 120-minute limit with 45 minutes to spare, and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs (`make test` 47 minutes) |
 | The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
 | The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
