@@ -304,7 +304,7 @@ the named units.
 | Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Time | Peak memory (GB) | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; not laid out again with the current SDC |
-| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | | | | | | | | | | | in detailed routing; after global route the flow's own report gave +415 ps worst setup and +15.6 ps worst hold |
+| dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | 11,877 | 4,584 | +438.8 | +12.8 | +811.1 | +9.2 | 0 | 0 | 1 h 28 min | 5.9 | pass |
 | dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | not laid out yet |
 | dct_out | 12,920 | 14,490 | 2,242 | +859.1 | +19.2 | +1466.4 | +17.1 | 0 | 0 | 1 h 08 min | 5.2 | pass |
 | dct_mem_maint | 14,289 | | | | | | | | | | | not laid out yet |
@@ -415,7 +415,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | Two points of dct_spy_ring count no hit although the tests use them | the row select arms for ring words 0 to 5 (see Coverage); they stay in the figures as missed |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
-| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | dct_out passes; the JET slice was still in detailed routing when this was written, and the CAL slice, dct_mem_maint, dct_mon, dct_srt, dct_spy and dct_cfg were not run again for lack of time. A layout of 10,000 to 13,000 cells takes about an hour on two threads |
+| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | dct_out and the JET slice pass; the CAL slice, dct_mem_maint, dct_mon, dct_srt, dct_spy and dct_cfg were not run again for lack of time. A layout of 10,000 to 13,000 cells takes about an hour on two threads |
 | dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
 | The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 16 have not been started |
