@@ -1,7 +1,7 @@
-// Row side of the jet finder. Each row group is reduced to tower totals, 9-tower eta strip
-// sums and 9-tower running maxima, which go into a line buffer indexed by grid row. Once the
-// rows of the first core row pair are in, the pair counter walks the core two rows a cycle,
-// and the window mux presents the twelve grid rows around the current pair.
+// Row side of the jet finder. The row stages reduce each row group to tower totals, eta strip
+// sums and running maxima, which go into three line buffers indexed by grid row, one per
+// field. The pair walk then reads the grid rows around each core row pair from the window
+// port of every buffer. The module itself only wires its four children.
 module dct_jet_strip
   import dct_pkg::*;
 #(
@@ -27,197 +27,74 @@ module dct_jet_strip
     output logic       [ INNER_ROWS-1:0][CORE-1:0][ TOWER_ET_W-1:0] strip_seed_max_p0
 );
 
-  localparam int ROWS_PER_GROUP = GRID / 8;
-  localparam int QUADS = GRID - 3;
-  localparam int QUAD_W = TOWER_ET_W + 2;
+  localparam int GROUPS = 8;
+  localparam int ROWS_PER_GROUP = GRID / GROUPS;
 
-  typedef logic [TOWER_ET_W-1:0] tower_et_t;
-  typedef logic [QUAD_W-1:0] quad_sum_t;
+  // Row stages and pair walk
+  logic [GROUPS-1:0] row_line_write_r1;
+  logic [ROWS_PER_GROUP-1:0][GRID-1:0][TOWER_ET_W-1:0] row_line_total_r1;
+  logic [ROWS_PER_GROUP-1:0][CORE-1:0][JET_STRIP_W-1:0] row_line_sum_r1;
+  logic [ROWS_PER_GROUP-1:0][CORE-1:0][TOWER_ET_W-1:0] row_line_max_r1;
 
-  // A pair needs the grid rows up to nine above its upper core row, so we start the walk
-  // once the last row group that the slowest pair waits for has reached the line buffer.
-  function automatic int launch_group();
-    int latest;
-    int needed_row;
-    latest = 0;
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      needed_row = 2 * pair + 10;
-      if (needed_row > GRID - 1) needed_row = GRID - 1;
-      if (needed_row / ROWS_PER_GROUP - pair > latest) latest = needed_row / ROWS_PER_GROUP - pair;
-    end
-    return latest;
-  endfunction
+  dct_jet_strip_row #(
+      .CORE(CORE)
+  ) u_row (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cal_all_row       (cal_all_row),
+      .cal_all_row_valid (cal_all_row_valid),
+      .cal_all_row_index (cal_all_row_index),
+      .cal_strip_bank    (cal_strip_bank),
+      .row_line_write_r1 (row_line_write_r1),
+      .row_line_total_r1 (row_line_total_r1),
+      .row_line_sum_r1   (row_line_sum_r1),
+      .row_line_max_r1   (row_line_max_r1),
+      .strip_all_valid_p0(strip_all_valid_p0),
+      .strip_all_bank_p0 (strip_all_bank_p0),
+      .strip_all_pair_p0 (strip_all_pair_p0)
+  );
 
-  localparam int LAUNCH_GROUP = launch_group();
-
-  // Row stage 1: totals, quad sums and quad maxima
-  tower_et_t [ROWS_PER_GROUP-1:0][ GRID-1:0] row_total_r0;
-  quad_sum_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_quad_sum_r0;
-  tower_et_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_quad_max_r0;
-
-  logic                                      row_row_valid_r1;
-  logic      [               2:0]            row_row_index_r1;
-  tower_et_t [ROWS_PER_GROUP-1:0][ GRID-1:0] row_row_total_r1;
-  quad_sum_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_row_quad_sum_r1;
-  tower_et_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_row_quad_max_r1;
-
-  always_comb begin
-    for (int row = 0; row < ROWS_PER_GROUP; row++) begin
-      for (int eta = 0; eta < GRID; eta++) begin
-        row_total_r0[row][eta] = cal_all_row[row*GRID+eta].total;
-      end
-      for (int eta = 0; eta < QUADS; eta++) begin
-        row_quad_sum_r0[row][eta] = QUAD_W'(row_total_r0[row][eta]) +
-            QUAD_W'(row_total_r0[row][eta+1]) + QUAD_W'(row_total_r0[row][eta+2]) +
-            QUAD_W'(row_total_r0[row][eta+3]);
-        row_quad_max_r0[row][eta] = max_of_four(
-          row_total_r0[row][eta],
-          row_total_r0[row][eta+1],
-          row_total_r0[row][eta+2],
-          row_total_r0[row][eta+3]
-        );
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_row_valid_r1 <= 1'b0;
-      row_row_index_r1 <= '0;
-    end else if (cal_all_row_valid || row_row_valid_r1) begin
-      row_row_valid_r1 <= cal_all_row_valid;
-      row_row_index_r1 <= cal_all_row_index;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cal_all_row_valid) begin
-      row_row_total_r1    <= row_total_r0;
-      row_row_quad_sum_r1 <= row_quad_sum_r0;
-      row_row_quad_max_r1 <= row_quad_max_r0;
-    end
-  end
-
-  // Row stage 2: eta strips and running maxima into the line buffer
-  tower_et_t [GRID-1:0][GRID-1:0] line_tower;
-  logic [GRID-1:0][CORE-1:0][JET_STRIP_W-1:0] line_sum;
-  tower_et_t [GRID-1:0][CORE-1:0] line_max;
-
-  for (genvar grid_row = 0; grid_row < GRID; grid_row++) begin : g_line
-    localparam int GROUP = grid_row / ROWS_PER_GROUP;
-    localparam int MEMBER = grid_row % ROWS_PER_GROUP;
-    logic line_write;
-    logic [CORE-1:0][JET_STRIP_W-1:0] strip_sum;
-    tower_et_t [CORE-1:0] strip_max;
-
-    assign line_write = row_row_valid_r1 && row_row_index_r1 == 3'(GROUP);
-
-    always_comb begin
-      for (int eta = 0; eta < CORE; eta++) begin
-        strip_sum[eta] = JET_STRIP_W'(row_row_quad_sum_r1[MEMBER][eta]) +
-            JET_STRIP_W'(row_row_quad_sum_r1[MEMBER][eta+4]) +
-            JET_STRIP_W'(row_row_total_r1[MEMBER][eta+8]);
-        strip_max[eta] = max_of_three(
-          row_row_quad_max_r1[MEMBER][eta],
-          row_row_quad_max_r1[MEMBER][eta+4],
-          row_row_total_r1[MEMBER][eta+8]
-        );
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (line_write) begin
-        line_tower[grid_row] <= row_row_total_r1[MEMBER];
-        line_sum[grid_row]   <= strip_sum;
-        line_max[grid_row]   <= strip_max;
-      end
-    end
-  end
-
-  // Pair walk
-  logic row_started;
-  logic row_launch;
-  logic row_bank;
-
-  assign row_launch = row_row_valid_r1 && row_row_index_r1 == 3'(LAUNCH_GROUP) && row_started;
-
-  // A crossing counts only from its row group 0, so a stream cut by reset is never walked.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_started <= 1'b0;
-    end else if (row_row_valid_r1) begin
-      if (row_row_index_r1 == 3'd0) row_started <= 1'b1;
-      else if (row_row_index_r1 == 3'd7) row_started <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cal_all_row_valid && cal_all_row_index == 3'd0) begin
-      row_bank <= cal_strip_bank;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      strip_all_valid_p0 <= 1'b0;
-      strip_all_pair_p0  <= '0;
-      strip_all_bank_p0  <= 1'b0;
-    end else if (row_launch) begin
-      strip_all_valid_p0 <= 1'b1;
-      strip_all_pair_p0  <= '0;
-      strip_all_bank_p0  <= row_bank;
-    end else if (strip_all_valid_p0) begin
-      strip_all_valid_p0 <= strip_all_pair_p0 != PAIR_W'(PAIRS - 1);
-      strip_all_pair_p0  <= strip_all_pair_p0 + 1'b1;
-    end
-  end
-
-  // Window mux
+  // Line buffers and window mux
   // Window row w of pair j is grid row 2j+w-1. Rows outside the grid read as zero, and
-  // the pile-up stage replaces them by the mirror rule.
-  logic [WINDOW_ROWS-1:0][PAIRS-1:0][CORE-1:0][JET_STRIP_W-1:0] window_sum;
-  tower_et_t [INNER_ROWS-1:0][PAIRS-1:0][GRID-1:0] window_tower;
-  tower_et_t [INNER_ROWS-1:0][PAIRS-1:0][CORE-1:0] window_max;
+  // the pile-up stage replaces them by the mirror rule. The tower and maximum windows are
+  // window rows 1 to 10.
+  dct_jet_strip_line #(
+      .CORE       (CORE),
+      .ENTRY_W    (CORE * JET_STRIP_W),
+      .WINDOW_ROWS(WINDOW_ROWS),
+      .FIRST_ROW  (-1)
+  ) u_sum_line (
+      .clk                 (clk),
+      .row_line_write_r1   (row_line_write_r1),
+      .row_line_entry_r1   (row_line_sum_r1),
+      .strip_line_pair_p0  (strip_all_pair_p0),
+      .line_strip_window_p0(strip_pile_sum_p0)
+  );
 
-  for (genvar window_row = 0; window_row < WINDOW_ROWS; window_row++) begin : g_window
-    for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-      localparam int GRID_ROW = 2 * pair + window_row - 1;
-      if (GRID_ROW >= 0 && GRID_ROW < GRID) begin : g_inside
-        assign window_sum[window_row][pair] = line_sum[GRID_ROW];
-      end else begin : g_outside
-        assign window_sum[window_row][pair] = '0;
-      end
-      if (window_row >= 1 && window_row <= INNER_ROWS) begin : g_inner
-        assign window_tower[window_row-1][pair] = line_tower[GRID_ROW];
-        assign window_max[window_row-1][pair]   = line_max[GRID_ROW];
-      end
-    end
-  end
+  dct_jet_strip_line #(
+      .CORE       (CORE),
+      .ENTRY_W    (GRID * TOWER_ET_W),
+      .WINDOW_ROWS(INNER_ROWS),
+      .FIRST_ROW  (0)
+  ) u_tower_line (
+      .clk                 (clk),
+      .row_line_write_r1   (row_line_write_r1),
+      .row_line_entry_r1   (row_line_total_r1),
+      .strip_line_pair_p0  (strip_all_pair_p0),
+      .line_strip_window_p0(strip_all_tower_p0)
+  );
 
-  always_comb begin
-    for (int window_row = 0; window_row < WINDOW_ROWS; window_row++) begin
-      strip_pile_sum_p0[window_row] = window_sum[window_row][strip_all_pair_p0];
-    end
-    for (int window_row = 0; window_row < INNER_ROWS; window_row++) begin
-      strip_all_tower_p0[window_row] = window_tower[window_row][strip_all_pair_p0];
-      strip_seed_max_p0[window_row]  = window_max[window_row][strip_all_pair_p0];
-    end
-  end
-
-  function automatic tower_et_t max_of_three(input tower_et_t a, input tower_et_t b,
-                                             input tower_et_t c);
-    tower_et_t high;
-    high = a > b ? a : b;
-    return high > c ? high : c;
-  endfunction
-
-  function automatic tower_et_t max_of_four(input tower_et_t a, input tower_et_t b,
-                                            input tower_et_t c, input tower_et_t d);
-    tower_et_t low_pair;
-    tower_et_t high_pair;
-    low_pair  = a > b ? a : b;
-    high_pair = c > d ? c : d;
-    return low_pair > high_pair ? low_pair : high_pair;
-  endfunction
+  dct_jet_strip_line #(
+      .CORE       (CORE),
+      .ENTRY_W    (CORE * TOWER_ET_W),
+      .WINDOW_ROWS(INNER_ROWS),
+      .FIRST_ROW  (0)
+  ) u_max_line (
+      .clk                 (clk),
+      .row_line_write_r1   (row_line_write_r1),
+      .row_line_entry_r1   (row_line_max_r1),
+      .strip_line_pair_p0  (strip_all_pair_p0),
+      .line_strip_window_p0(strip_seed_max_p0)
+  );
 
 endmodule

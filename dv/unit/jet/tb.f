@@ -3,6 +3,8 @@
 rtl/dct_rs_pkg.sv
 rtl/dct_pkg.sv
 rtl/dct_jet_strip.sv
+rtl/dct_jet_strip_line.sv
+rtl/dct_jet_strip_row.sv
 rtl/dct_jet_seed.sv
 rtl/dct_jet_pileup.sv
 rtl/dct_jet_calib.sv
