@@ -11,6 +11,8 @@ rtl/check/dct_mon_chk.sv
 rtl/check/dct_out_chk.sv
 rtl/check/dct_rs_dec_bind.sv
 rtl/check/dct_rs_dec_chk.sv
+rtl/check/dct_rs_update_bind.sv
+rtl/check/dct_rs_update_chk.sv
 rtl/check/dct_sram_sp_chk.sv
 rtl/check/dct_srt_chk.sv
 rtl/check/dct_sum_chk.sv

@@ -5,6 +5,7 @@ rtl/dct_trig_pkg.sv
 rtl/dct_lnk_pkg.sv
 rtl/dct_mem_pkg.sv
 rtl/dct_spy_pkg.sv
+rtl/dct_egm_pkg.sv
 rtl/dct_cal.sv
 rtl/dct_cal_layer.sv
 rtl/dct_cfg.sv
@@ -12,11 +13,16 @@ rtl/dct_cfg_swap.sv
 rtl/dct_cmp_swap.sv
 rtl/dct_cordic.sv
 rtl/dct_egm.sv
+rtl/dct_egm_cand.sv
+rtl/dct_egm_column.sv
+rtl/dct_egm_store.sv
 rtl/dct_jet.sv
 rtl/dct_jet_calib.sv
 rtl/dct_jet_pileup.sv
 rtl/dct_jet_seed.sv
 rtl/dct_jet_strip.sv
+rtl/dct_jet_strip_line.sv
+rtl/dct_jet_strip_row.sv
 rtl/dct_lnk.sv
 rtl/dct_lnk_align.sv
 rtl/dct_lnk_lane.sv

@@ -15,6 +15,8 @@ rtl/dct_jet_calib.sv
 rtl/dct_jet_pileup.sv
 rtl/dct_jet_seed.sv
 rtl/dct_jet_strip.sv
+rtl/dct_jet_strip_line.sv
+rtl/dct_jet_strip_row.sv
 rtl/dct_lnk.sv
 rtl/dct_lnk_align.sv
 rtl/dct_lnk_lane.sv

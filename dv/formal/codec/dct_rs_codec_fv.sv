@@ -1,4 +1,4 @@
-// Formal harness of the row codec at a reduced row width
+// Formal harness of the row codec
 module dct_rs_codec_fv
   import dct_rs_pkg::*;
 #(
@@ -108,9 +108,11 @@ module dct_rs_codec_fv
   // S(row ^ error) = S(error). The solver then meets the decoder's own syndrome trees on
   // the raw row and never has to cancel a codeword through them.
   always_comb begin
-    assume (raw_syndromes == error_syndromes);
-    assume (ham_check(fv_raw_s0) == ham_check(fv_error_s0));
-    assume (fv_row_s0[ROW_WIDTH-1:PayloadWidth] == '0);
+    if (CHECK_DECODE) begin
+      assume (raw_syndromes == error_syndromes);
+      assume (ham_check(fv_raw_s0) == ham_check(fv_error_s0));
+      assume (fv_row_s0[ROW_WIDTH-1:PayloadWidth] == '0);
+    end
   end
 
   // Error shapes, built with compares so that no index runs out of range
@@ -212,7 +214,7 @@ module dct_rs_codec_fv
 
   // Every kind of upset reaches the output, so the assumptions leave room for each
   always_comb begin
-    if (rst_n && dec_fv_valid_s2) begin
+    if (CHECK_DECODE && rst_n && dec_fv_valid_s2) begin
       cover (expected[DEC_LATENCY].kind == KindSingle && dec_fv_corrected_s2);
       cover (expected[DEC_LATENCY].kind == KindDouble && dec_fv_corrected_s2);
       cover (expected[DEC_LATENCY].kind == KindSymbol && dec_fv_corrected_s2);

@@ -12,6 +12,8 @@ rtl/dct_mem_maint.sv
 rtl/dct_mem.sv
 rtl/check/dct_sram_sp_chk.sv
 rtl/check/dct_rs_dec_chk.sv
+rtl/check/dct_rs_update_bind.sv
+rtl/check/dct_rs_update_chk.sv
 rtl/check/dct_rs_dec_bind.sv
 rtl/check/dct_mem_chk.sv
 rtl/check/dct_mem_slice_chk.sv
