@@ -128,19 +128,26 @@ test:
 .PHONY: formal
 formal: formal-codec formal-swap formal-align
 
-# Protocol model, outside CI
+# Protocol model, outside CI. Each run is a settings file in dv/model/runs put in
+# front of the shared model, checked on its own. MODEL_RUNS picks a subset.
 RUMUR ?= rumur
 MODEL_CC ?= cc
+MODEL_THREADS ?= 1
+MODEL_RUNS ?= $(sort $(basename $(notdir $(wildcard dv/model/runs/*.m))))
 
 .PHONY: model
 model:
 	@command -v $(RUMUR) > /dev/null || { echo "model: rumur not found (Debian package rumur)"; exit 1; }
 	@mkdir -p build/model
-	$(RUMUR) --pack-state off --output build/model/table_access.c dv/model/table_access.m
-	$(MODEL_CC) -std=c11 -O2 -mcx16 -o build/model/table_access build/model/table_access.c -lpthread
-	@build/model/table_access > build/model/table_access.log 2>&1 \
-	  || { sed -n '/error trace/,$$p' build/model/table_access.log; exit 1; }
-	@grep -E "No error found|states, " build/model/table_access.log
+	@for run in $(MODEL_RUNS); do \
+	  cat dv/model/runs/$$run.m dv/model/table_access.m > build/model/$$run.m || exit 1; \
+	  $(RUMUR) --pack-state off --threads $(MODEL_THREADS) --output build/model/$$run.c build/model/$$run.m || exit 1; \
+	  $(MODEL_CC) -std=c11 -O2 -mcx16 -o build/model/$$run build/model/$$run.c -lpthread || exit 1; \
+	  build/model/$$run > build/model/$$run.log 2>&1 \
+	    || { sed -n '/error trace/,$$p' build/model/$$run.log; echo "model $$run: FAIL"; exit 1; }; \
+	  grep -q "No error found" build/model/$$run.log || { echo "model $$run: no verdict"; exit 1; }; \
+	  echo "model $$run: $$(grep -E 'states, .* rules fired' build/model/$$run.log | tail -1 | sed 's/^[[:space:]]*//')"; \
+	done
 
 clean:
 	rm -rf build

@@ -5,17 +5,56 @@ The table SRAMs are shared by the datapath, the APB port, the scrubber, the
 write-back register and the commit walk, and every one of them reads or writes
 on a fixed phase of the crossing. We checked that schedule with a Murphi model
 (``dv/model/table_access.m``) before the maintenance logic of ``dct_mem`` was
-written. ``make model`` generates the checker with rumur, compiles it and runs
-it. It is not part of CI.
+written. It is not part of CI.
 
 The model is one ``dct_mem`` slice, cycle by cycle over the 9 phases of a
 crossing, together with the parts of ``dct_cfg`` that decide which bank the
 slice may touch. Everything the slice does is in it: datapath reads through
 the slice decoder, APB read-modify-write and reads through the maintenance
-decoder, scrub reads and write-back in phase 8, in-line write-back, row and
-bank clear, the commit walk, the swap at BC0, the drain, ROLLBACK and CANCEL.
-It has only the stalls the specification states (a walk waits for the drain,
-an APB transfer waits for its slot) and no bypass.
+decoder, scrub reads and write-back in phase 8, in-line write-back with the
+replace rule, row and bank clear, the commit walk, the swap at BC0, the
+drain, ROLLBACK, CANCEL, and reset with the bank clear that follows it. A
+walk that has been granted the port reads every row of its bank even when its
+commit ends first, as the interface specification requires. It
+has only the stalls the specification states (a walk waits for the drain and
+for an earlier walk, an APB transfer waits for the walk or for its slot) and
+no bypass.
+
+The model is checked in several runs. Each run is a short settings file in
+``dv/model/runs`` (slice kind, upsets, whether reset is modelled and which
+APB transfers are made), which ``make model`` puts in front of
+``dv/model/table_access.m`` and checks with rumur on one thread. The runs are
+checked one after the other, and ``make model MODEL_RUNS=cal`` checks one of
+them. Each run must stay under five minutes of CPU time on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Slice
+     - Upsets
+     - Reset
+     - APB transfers
+   * - ``cal``
+     - CAL
+     - 1, any kind
+     - in any cycle
+     - all
+   * - ``jet``
+     - JET
+     - 1, any kind
+     - in any cycle
+     - all
+   * - ``cal_two_upsets``
+     - CAL
+     - a stuck cell from the start, then 1 of any kind
+     - none
+     - table writes, bank clears, COMMIT and CANCEL
+   * - ``jet_two_upsets``
+     - JET
+     - a stuck cell from the start, then 1 of any kind
+     - none
+     - table writes, bank clears, COMMIT and CANCEL
 
 Size
 ----
@@ -27,8 +66,8 @@ Size
      - In the model
      - In the design
    * - slices
-     - 1, started either as a CAL slice (reads in the tag crossing) or as a
-       JET slice (reads 4 crossings after the tag)
+     - 1, a CAL slice (reads in the tag crossing) or a JET slice (reads 4
+       crossings after the tag)
      - 18 CAL, 2 JET
    * - rows per bank
      - 2
@@ -52,18 +91,43 @@ Size
      - the next BC0
      - any orbit
    * - upsets per run
-     - 1 (soft, stuck cell or uncorrectable burst), at any row, bank and cycle
+     - 1 or 2 (soft, stuck cell or uncorrectable burst), at any row, bank and
+       cycle, at most one stuck cell
      - any
+   * - post-reset bank clear
+     - one row of each SRAM in each of cycles 2 to 3, done in cycle 4
+     - one row of each SRAM in each of cycles 2 to ``CORE*4 + 1``
 
 The codec is abstracted to the three outcomes. A soft upset makes a row
 correctable until it is written. A stuck cell makes it correctable again after
 every write, which is what keeps the write-back register busy. A burst makes
-it uncorrectable until it is written. The datapath reads row ``phase % 2`` of
-its tagged bank in phases 0 to 7, and the scrub address in each phase 8 is left
-free, which covers every order of the scrub walk. Two data values are enough,
-because every lost write the model can produce puts back a value that differs
-from the acknowledged one. Fields of idle requests are undefined, so they do
-not multiply the states.
+it uncorrectable until it is written. A second upset in a correctable row
+makes it uncorrectable, which is how a row turns uncorrectable while its
+correction waits in the write-back register. The datapath reads row
+``phase % 2`` of its tagged bank in phases 0 to 7, and the scrub address in
+each phase 8 is left free, which covers every order of the scrub walk. Two
+data values are enough, because every lost write the model can produce puts
+back a value that differs from the acknowledged one.
+
+The write-back register remembers the row it wrote last. A correction offered
+while the register is empty is marked when it is of that row, and a
+correction of another row replaces a marked one. This stands for the
+comparison with the last written row that the specification describes.
+
+Reset may come in any cycle, also during the clear after an earlier reset.
+It empties every register, decoder and transfer, makes one bank active
+and the tag of every crossing, and holds the phase counter in phase 8 until
+the clear is done. The SRAMs keep their rows and upsets until the clear writes them, and a
+stuck cell stays. An APB transfer may start in any cycle of the clear and is
+served from the cycle the clear is done, as the specification states. The
+model has no lock, so it also takes COMMIT and CANCEL during the clear,
+which the design refuses until the lanes are locked. That adds behaviour
+and takes none away.
+
+State counts are kept down in three ways. Fields of idle requests are
+undefined. The two banks are a scalarset, so rumur stores only one of the two
+bank orders of each state. The slice kind is fixed per run rather than chosen
+in the start state.
 
 Properties
 ----------
@@ -95,11 +159,30 @@ Properties
      - The walk must see every shadow row once, in row order, with the ghost
        values.
    * - No APB transfer hangs
-     - A transfer may be pending over at most 4 phase 8 cycles. A commit ends
-       by construction at its target BC0, and a drain after 9 crossings.
+     - A transfer may be pending over at most 4 phase 8 cycles, not counting
+       those in which a walk holds the port. A walk that holds the port must
+       read its own bank in every cycle of phases 0 to 7, so it lets the port
+       go after at most 2 of them. A commit ends by construction at its
+       target BC0, and a drain after 9 crossings.
+   * - A correctable row that the datapath reads is repaired
+     - A row may be correctable at the phase 0 of at most 4 crossings in a
+       row that read its bank, and the fifth fails the check
+       (``WRITE_BACK_MAX`` = 3 counts the crossings after the first). A write
+       of the row restarts the count.
+       With two correctable rows this needs the replace rule, because a
+       stuck cell would otherwise take the register at every other phase 8.
+   * - The clear after reset has the SRAMs to itself
+     - The one-access-a-cycle check above. After the clear the ghost copy of
+       every row is 0, so the first property also covers a write-back or a
+       transfer from before the reset that lands after the clear.
 
 Results
 -------
+
+Each run was checked with ``make model MODEL_RUNS=<run>`` (rumur
+2025.02.02, one thread, C compiled with ``-O2 -mcx16``, states not packed).
+The CPU time is that of the whole make command, so it includes generating
+and compiling the checker (about 10 s).
 
 .. list-table::
    :header-rows: 1
@@ -107,40 +190,102 @@ Results
    * - Run
      - States
      - Rules fired
-     - Time
+     - CPU time
+     - Wall time
      - Memory
-   * - ``make model``, rumur 2025.02.02, 8 threads
-     - 26,796,436
-     - 128,059,744
-     - 275 s (682 s of CPU time)
-     - 2.2 GB
+     - Result
+   * - ``cal``
+     - 6,799,060
+     - 46,600,172
+     - 241 s
+     - 294 s
+     - 0.59 GB
+     - no error
+   * - ``jet``
+     - 7,589,700
+     - 52,001,036
+     - 273 s
+     - 332 s
+     - 0.61 GB
+     - no error
+   * - ``cal_two_upsets``
+     - 4,314,083
+     - 21,720,397
+     - 134 s
+     - 146 s
+     - 0.34 GB
+     - no error
+   * - ``jet_two_upsets``
+     - 4,399,291
+     - 22,183,301
+     - 136 s
+     - 147 s
+     - 0.34 GB
+     - no error
 
-No property fails. The machine was shared with other jobs during the run (a
-load of about 17 on 8 threads), and another run of the same model took 477 s
-while a second copy of it was still running, so the wall time depends on the
-load. The CPU time is the steadier figure.
+The runs were made two at a time on a machine shared with other jobs, at a
+load of 12 to 15 on 8 threads. The CPU time is the figure to compare with the
+five-minute limit. All four together take about 13 minutes of CPU time. The
+``jet`` run is the closest to the limit, 27 s under it. The walk that runs on
+after its commit has ended added about 10% to the states of the runs with
+reset and about 20% to the two-upset runs. With decision 10 taken out the
+``cal`` run stops at its counterexample after 50 s.
 
-The bound of 4 phase 8 cycles is tight. With a bound of 3 the model finds an
-APB read of the active bank that waits for a write-back, a scrub read and a
-second write-back before its turn.
+The bound of 4 phase 8 cycles for an APB transfer is tight. With a bound of 3
+the ``cal`` run finds an APB read of the active bank that waits for a
+write-back of a stuck cell, a scrub read and a second write-back before its
+turn (39 steps).
+
+The bound of 3 crossings for a correctable row is tight as well. With a
+bound of 2 the ``cal_two_upsets`` run fails with a stuck cell in row 0 and
+a soft upset in row 1 of the active bank (39 steps). With one upset the ``cal`` run passes with a bound of 2, so it is
+the second correctable row that costs the extra crossing. It passes with a
+bound of 1 too.
+
+The two bounds were found tight before the model let the walk of an ended
+commit run on, and have not been checked again since.
 
 What the model leaves out
 -------------------------
 
 The first version of the model (two upsets per run, data values 0 to 2,
 commit targets up to two BC0s ahead, free datapath row order) ran past five
-minutes and was cut down to the size above. The cut-down model does not cover:
+minutes and was cut down. A later version with both slice kinds in one run
+took 682 s of CPU time, so the runs were split by slice kind. Two-upset
+runs were then cut down step by step. Each of the runs below was stopped,
+with no error found up to that point, once it had passed five minutes of
+CPU time or its queue showed that it would:
 
-- two rows with pending corrections at once, so the rule that a correction of
-  another row replaces a correction of the row written back last is never
-  exercised, and neither is a row that turns uncorrectable while its
-  correction is pending;
+- any two upsets, at 657 s and 22.6 million states;
+- a stuck cell at any time and one more upset, at 310 s and 11.5 million
+  states;
+- a stuck cell from the start and one more upset, at 238 s and more than 8.9
+  million states, with the queue still growing;
+- the same in a JET slice, at 146 s and more than 5.3 million states.
+
+The two-upset runs that are kept start with a stuck cell in any row of either
+bank, which is the upset that makes the replace rule matter, add one upset
+of any kind at any time, and leave out table reads, row clears and
+ROLLBACK. Together the runs do not cover:
+
+- two upsets together with reset, table reads, row clears or ROLLBACK, a
+  stuck cell that appears after the start, and two upsets of which neither
+  is a stuck cell (two soft upsets in different rows, or a soft upset
+  followed by a burst in the same row);
 - a commit armed across a BC0 that is not its target;
-- more than one slice, so two positions serving one APB transfer or one
-  commit walk over several SRAMs are not modeled;
+- more than one slice, so two positions sharing the maintenance decoder for
+  one APB transfer or one commit walk over several SRAMs are not modelled;
 - the banked parameter registers, the epoch and the output frame;
-- reset in mid-operation, resync other than as a CANCEL, and the post-reset
-  bank clear (the model starts after it).
+- resync other than as a CANCEL;
+- a JET datapath that reads only the rows of seeded slots. The model reads
+  row ``phase % 2`` of the tagged bank in every cycle of phases 0 to 7, in
+  either slice;
+- the last 4 cycles in which a walk holds the port. The model lets it go
+  when the walk issues its last read, not when that read is decoded, so
+  ROLLBACK is refused up to the last read only;
+- a commit that meets an uncorrectable shadow row during its walk failing at
+  the check. The model fails it at once and lets the walk run on, so a new
+  COMMIT or CANCEL can come earlier than in the design.
 
 A wrong checksum and a target orbit already past both end the commit like a
 CANCEL at the end of the walk, which the model already contains.
@@ -148,8 +293,11 @@ CANCEL at the end of the walk, which the model already contains.
 Decisions
 ---------
 
-The rules below were not fixed before the model was written. Each one is what
-the model checks, and the first three are needed for the properties to hold.
+Rules 1 to 9 were not fixed before the model was written, and the first three
+are needed for the properties to hold. Rule 10 came later. It was found in the
+design while the walk timing rules of the interface specification were
+written, and the model was given it afterwards. Each rule is what the model
+checks.
 
 1. A shadow-side access checks the pointer and the drain in the cycle it
    issues, not when the APB transfer starts. An APB read that was accepted for
@@ -161,9 +309,15 @@ the model checks, and the first three are needed for the properties to hold.
    covers only corrections still in the decoder.
 3. When a commit ends (swap, failure or CANCEL), walk reads still in the
    maintenance decoder are discarded, so a new COMMIT starts its walk from the
-   first row with an empty decoder.
-4. In phases 0 to 7 of the shadow bank an APB transfer has the slot before the
-   commit walk. The walk takes every free slot.
+   first row with an empty decoder. A walk whose commit ends before its last
+   read keeps the port and goes on reading its bank to the last row, and
+   nothing counts those reads. The walk of a new COMMIT is granted after it.
+4. The walk holds the table request port from its first read until it has
+   issued its last, so an APB table transfer that arrives during the walk
+   waits for it, in phase 8 too. The first version of the model gave the
+   transfer the slot before the walk instead. The single model passed with
+   that order, and the present runs pass with the order of the interface
+   specification.
 5. The write of a read-modify-write uses the first phase 0 to 7 slot after the
    decoded row is available, at the earliest 4 cycles after its read.
 6. Corrections found by the maintenance decoder (read-modify-write, walk, APB
@@ -181,14 +335,21 @@ the model checks, and the first three are needed for the properties to hold.
    other phase 8. An APB read of a bank in use is served by the fourth phase
    8 after it starts at the latest (write-back, scrub, write-back, APB read)
    and completes 4 cycles later.
+10. ROLLBACK is refused while a walk holds the port. Its swap would make the
+    walked bank active, the walk could not read it again and would hold the
+    port for good.
 
 Counterexamples and tests
 -------------------------
 
-Each counterexample below was found by the model before the matching
-decision was added, and found again by a copy of the final model with that
-decision taken out. The step count includes the start state, the clock steps
-and the stimulus events.
+The first three counterexamples below were found by the model before the
+matching decision was added, and found again by a copy of the single model
+with that decision taken out. The last one came the other way round. The
+design already refused the ROLLBACK (decision 10) when the ``cal`` run of the
+present model, with the decision taken out, reproduced the hang.
+The step count includes the start
+state, the clock steps and the stimulus events. The runs with reset and two upsets found no
+counterexample, so they added no test.
 
 .. list-table::
    :header-rows: 1
@@ -226,13 +387,28 @@ and the stimulus events.
        with a new value so that the write lands before the next phase 8. Read
        the row back, commit and compare frames. Repeat with ROW_CLEAR and
        TABLE_CLEAR with BANK instead of the write.
+   * - A first commit swaps, so the shadow is clean. After the drain a second
+       COMMIT is written in phase 7 of the crossing before BCN 0, and its walk
+       reads row 0 at once. CANCEL and ROLLBACK follow in the phase 8 after
+       it, while the walk still has row 1 to read. The rollback swaps at the
+       phase 0 of the BCN 0 crossing and makes the walked bank active, so the
+       walk can never read row 1 and keeps the port. (Decision 10)
+     - 105
+     - ``top_rollback_walk`` (CANCEL) and ``top_rollback_walk_resync``
+       (resync): stop a commit once its walk runs, then write ROLLBACK in
+       every cycle up to ``I_L + 5`` (SLVERR) and once more after it (swap),
+       with a table read waiting for the walk.
 
 Checks of the model
 -------------------
 
 To see that the model can find the faults it is meant to find, we planted
 faults in scratch copies of the model (not in ``dv/model``) and ran each copy.
-Every fault was found.
+Every fault in the table below was found, and one more, described after the
+table, was not. The first six were run on the single model before it
+was split into runs and have not been run again since. The last two were run
+on the ``cal_two_upsets`` and ``cal`` runs of the present model, with the
+write-back bound still at 4 crossings.
 
 .. list-table::
    :header-rows: 1
@@ -263,3 +439,20 @@ Every fault was found.
    * - Decision 3 removed
      - a matching checksum arms the commit
      - 11
+   * - The replace rule removed, so a full write-back register drops every
+       correction
+     - a correctable row that the datapath reads is repaired (a stuck cell in
+       row 0 and a soft upset in row 1 of the active bank)
+     - 48
+   * - Phase 8 maintenance keeps running while the clear after reset holds
+       the counter in phase 8
+     - one access a cycle per SRAM
+     - 5
+
+The planted fault that was not found is a reset that leaves the write-back
+register full. It passes the ``cal`` run (6,131,620 states, no error),
+because the clear after reset writes every row and the discard rule then
+drops the pending correction before the first phase 8 after the clear. A
+design that
+does not reset that register is therefore safe only as long as the clear
+goes through the same discard logic as any other write.

@@ -60,9 +60,9 @@ module dct_cfg
 
     // Register windows of the monitor and the spy
     output dct_reg_req_t cfg_mon_req,
-    input dct_reg_rsp_t mon_cfg_rsp,
+    input  dct_reg_rsp_t mon_cfg_rsp,
     output dct_reg_req_t cfg_spy_req,
-    input dct_reg_rsp_t spy_cfg_rsp,
+    input  dct_reg_rsp_t spy_cfg_rsp,
 
     // Events
     output dct_cfg_event_t cfg_all_event
@@ -332,7 +332,9 @@ module dct_cfg
   assign bank_writable = (target_bank != active_bank) && !shadow_in_use && !shadow_locked;
   assign commit_ok = !commit_pending && !rollback_pending && lnk_cfg_locked;
   assign cancel_ok = commit_pending || rollback_pending;
-  assign rollback_ok = swapped && !dirty && !commit_pending && !rollback_pending && lnk_cfg_locked;
+  // Refuse ROLLBACK while the walk of a failed commit holds the table port. The
+  // swap would put the walked bank in use, and the walk would then never end.
+  assign rollback_ok = swapped && !dirty && !shadow_locked && lnk_cfg_locked && port_free;
   assign clear_row = write_bits[16];
   assign clear_bank = write_bits[17];
   assign clear_ok = (clear_row != clear_bank) && (write_bits[13] != active_bank) &&
@@ -432,9 +434,9 @@ module dct_cfg
     end
   end
 
-  assign pready  = apb_ready_q;
+  assign pready = apb_ready_q;
   assign pslverr = apb_ready_q && apb_error_q;
-  assign prdata  = apb_ready_q ? apb_rdata_q : '0;
+  assign prdata = apb_ready_q ? apb_rdata_q : '0;
 
   // Unit register windows. The request leaves a flop, and the unit that was
   // addressed answers with a done strobe one or more cycles later.

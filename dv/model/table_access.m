@@ -1,4 +1,5 @@
 -- Table access protocol of one dct_mem slice, cycle by cycle over the 9 phases
+-- The run settings (slice kind, upsets, reset) come from a file in runs/, put in front of this one.
 
 const
   ROWS: 2;
@@ -9,13 +10,14 @@ const
   TARGET_MAX: 1;
   JET_LAG: 4;
   APB_WAIT_MAX: 4;
-  UPSET_MAX: 1;
+  WRITE_BACK_MAX: 3;
+  CLEAR_DONE: ROWS + 2;
 
 type
   phase_t: 0..8;
   crossing_t: 0..ORBIT_LEN-1;
   row_t: 0..ROWS-1;
-  bank_t: 0..1;
+  bank_t: scalarset(2);
   value_t: 0..VALUES-1;
   lag_t: 0..JET_LAG;
   age_t: 0..DECODE;
@@ -23,6 +25,8 @@ type
   target_t: 0..TARGET_MAX;
   wait_t: 0..APB_WAIT_MAX;
   count_t: 0..ROWS;
+  clear_t: 0..CLEAR_DONE;
+  unrepaired_t: 0..WRITE_BACK_MAX;
   upset_count_t: 0..UPSET_MAX;
 
   health_t: enum { CLEAN, CORRECTABLE, UNCORRECTABLE };
@@ -102,18 +106,46 @@ var
   apb: apb_t;
   commit: commit_t;
   bc0_left: target_t;
-  walk_issued: count_t;
+  walk_bank: bank_t;
+  walk_issued: row_t;
   walk_done: count_t;
   walk_bad: boolean;
   rollback_pending: boolean;
   shadow_dirty: boolean;
 
+  -- reset and the bank clear after it, undefined once the clear is done
+  clear_step: clear_t;
+
   -- ghost state
   expected: array [bank_t] of array [row_t] of value_t;
   ue_found: boolean;
+  unrepaired: array [bank_t] of array [row_t] of unrepaired_t;
 
 
 -- helpers
+
+function other(bank: bank_t): bank_t;
+var
+  result: bank_t;
+begin
+  for b: bank_t do
+    if b != bank then
+      result := b;
+    end;
+  end;
+  return result;
+end;
+
+function clearing(): boolean;
+begin
+  return !isundefined(clear_step);
+end;
+
+-- The walk holds the table request port until it has issued every row, also after its commit has ended.
+function walk_holds_port(): boolean;
+begin
+  return !isundefined(walk_issued);
+end;
 
 function shadow_in_use(): boolean;
 begin
@@ -170,6 +202,7 @@ begin
   use_port(bank);
   sram[bank][row].value := value;
   sram[bank][row].health := CLEAN;
+  undefine unrepaired[bank][row];
   if !isundefined(stuck.bank) then
     if stuck.bank = bank & stuck.row = row then
       sram[bank][row].health := CORRECTABLE;
@@ -218,7 +251,6 @@ begin
   end;
   commit := COMMIT_IDLE;
   undefine bc0_left;
-  undefine walk_issued;
   undefine walk_done;
   undefine walk_bad;
   ue_found := false;
@@ -233,7 +265,7 @@ procedure flip();
 begin
   assert rollback_pending | (commit = COMMIT_ARMED & bc0_left = 1 & !ue_found)
     "pointer moved without an armed BC0";
-  pointer := 1 - pointer;
+  pointer := other(pointer);
   drain := DRAIN;
   shadow_dirty := false;
   rollback_pending := false;
@@ -286,6 +318,22 @@ begin
     end;
   end;
   tags[0] := pointer;
+
+  -- A correctable row the datapath reads in every crossing is repaired in bounded time.
+  for b: bank_t do
+    for r: row_t do
+      if sram[b][r].health = CORRECTABLE & b = tags[lag] then
+        if isundefined(unrepaired[b][r]) then
+          unrepaired[b][r] := 0;
+        else
+          assert unrepaired[b][r] < WRITE_BACK_MAX "correctable row read by the datapath not written back";
+          unrepaired[b][r] := unrepaired[b][r] + 1;
+        end;
+      else
+        undefine unrepaired[b][r];
+      end;
+    end;
+  end;
 end;
 
 
@@ -307,11 +355,7 @@ begin
 end;
 
 procedure shadow_access();
-var
-  port_taken: boolean;
 begin
-  port_taken := false;
-
   -- A read accepted for the shadow goes to phase 8 if a flip made its bank active or in use.
   if apb.op = TABLE_READ then
     if apb.step = TO_ISSUE & (apb.bank = pointer | shadow_in_use()) then
@@ -319,28 +363,30 @@ begin
     end;
   end;
 
-  if apb.op != NO_OP then
+  if commit = COMMIT_WAIT & !shadow_in_use() & !walk_holds_port() then
+    commit := COMMIT_WALK;
+    walk_bank := other(pointer);
+    walk_issued := 0;
+  end;
+
+  if apb.op != NO_OP & !walk_holds_port() then
     if !apb.in_phase8 then
       if apb.op = TABLE_WRITE then
         if apb.step = TO_ISSUE then
           issue_read(maintenance_pipe, RMW_READ, apb.bank, apb.row);
           apb.step := IN_DECODE;
-          port_taken := true;
         elsif apb.step = TO_WRITE then
           shadow_write(apb.bank, apb.row, apb.value);
           apb_done();
-          port_taken := true;
         end;
       elsif apb.op = TABLE_READ then
         if apb.step = TO_ISSUE then
           issue_read(maintenance_pipe, APB_READ, apb.bank, apb.row);
           apb.step := IN_DECODE;
-          port_taken := true;
         end;
       elsif apb.op = ROW_CLEAR then
         shadow_write(apb.bank, apb.row, 0);
         apb_done();
-        port_taken := true;
       elsif apb.op = BANK_CLEAR then
         shadow_write(apb.bank, apb.row, 0);
         if apb.row = ROWS - 1 then
@@ -348,18 +394,24 @@ begin
         else
           apb.row := apb.row + 1;
         end;
-        port_taken := true;
       end;
     end;
   end;
 
-  if commit = COMMIT_WAIT & !shadow_in_use() then
-    commit := COMMIT_WALK;
-  end;
-
-  if commit = COMMIT_WALK & !port_taken & walk_issued < ROWS then
-    issue_read(maintenance_pipe, WALK_READ, 1 - pointer, walk_issued);
-    walk_issued := walk_issued + 1;
+  -- The walk of an ended commit only takes its port slots, and nothing counts its results.
+  if walk_holds_port() then
+    assert walk_bank != pointer & !shadow_in_use() "walk holds the port but cannot read its bank";
+    if commit = COMMIT_WALK then
+      issue_read(maintenance_pipe, WALK_READ, walk_bank, walk_issued);
+    else
+      use_port(walk_bank);
+    end;
+    if walk_issued = ROWS - 1 then
+      undefine walk_bank;
+      undefine walk_issued;
+    else
+      walk_issued := walk_issued + 1;
+    end;
   end;
 end;
 
@@ -372,7 +424,7 @@ var
   apb_waiting: boolean;
   read_waiting: boolean;
 begin
-  apb_waiting := apb.op = TABLE_READ;
+  apb_waiting := apb.op = TABLE_READ & !walk_holds_port();
   if apb_waiting then
     apb_waiting := apb.in_phase8 & apb.step = TO_ISSUE;
   end;
@@ -499,7 +551,7 @@ end;
 -- The scrub address is free, which covers every order of the scrub walk.
 ruleset scrub_bank: bank_t; scrub_row: row_t do
 rule "clock"
-  true
+  !clearing()
 ==>
 begin
   for b: bank_t do
@@ -523,7 +575,7 @@ begin
   shift(maintenance_pipe);
 
   if phase = 8 then
-    if apb.op != NO_OP then
+    if apb.op != NO_OP & !walk_holds_port() then
       assert apb.waited < APB_WAIT_MAX "APB transfer waited too long";
       apb.waited := apb.waited + 1;
     end;
@@ -538,6 +590,32 @@ begin
 end;
 end;
 
+-- The clear writes one row of every SRAM a cycle and holds the counter in phase 8.
+rule "bank clear after reset"
+  clearing()
+==>
+begin
+  undefine busy;
+  for b: bank_t do
+    busy[b] := false;
+  end;
+
+  if clear_step >= 2 then
+    for b: bank_t do
+      sram_write(b, clear_step - 2, 0);
+      expected[b][clear_step - 2] := 0;
+    end;
+  end;
+
+  if clear_step = CLEAR_DONE - 1 then
+    undefine clear_step;
+  else
+    clear_step := clear_step + 1;
+  end;
+
+  undefine busy;
+end;
+
 
 -- environment
 
@@ -545,6 +623,7 @@ end;
 ruleset bank: bank_t; row: row_t; kind: upset_t do
   rule "upset"
     sram[bank][row].health != UNCORRECTABLE & upsets < UPSET_MAX
+    & (kind != STUCK | isundefined(stuck.bank))
   ==>
   begin
     upsets := upsets + 1;
@@ -578,7 +657,7 @@ end;
 
 ruleset bank: bank_t; row: row_t do
   rule "apb table read"
-    apb.op = NO_OP
+    ALL_TRANSFERS = 1 & apb.op = NO_OP
   ==>
   begin
     apb.op := TABLE_READ;
@@ -590,7 +669,7 @@ ruleset bank: bank_t; row: row_t do
   end;
 
   rule "apb row clear"
-    apb.op = NO_OP & writable(bank)
+    ALL_TRANSFERS = 1 & apb.op = NO_OP & writable(bank)
   ==>
   begin
     apb.op := ROW_CLEAR;
@@ -622,7 +701,6 @@ ruleset target: target_t do
   begin
     commit := COMMIT_WAIT;
     bc0_left := target;
-    walk_issued := 0;
     walk_done := 0;
     walk_bad := false;
   end;
@@ -638,34 +716,77 @@ begin
 end;
 
 rule "apb rollback"
-  apb.op = NO_OP & commit = COMMIT_IDLE & !rollback_pending & !shadow_dirty
+  ALL_TRANSFERS = 1 & apb.op = NO_OP & commit = COMMIT_IDLE & !rollback_pending & !shadow_dirty
+  & !walk_holds_port()
 ==>
 begin
   rollback_pending := true;
 end;
 
 
--- state after reset and the bank clear
+-- reset
 
-ruleset jet: boolean; first: crossing_t do
+-- Reset clears every register, and the SRAMs keep their content until the clear reaches them.
+procedure reset_control(first_bank: bank_t);
+begin
+  phase := 8;
+  crossing := ORBIT_LEN - 1;
+  undefine tags;
+  for i: lag_t do
+    if i <= lag then
+      tags[i] := first_bank;
+    end;
+  end;
+
+  pointer := first_bank;
+  drain := 0;
+  undefine busy;
+
+  undefine slice_pipe;
+  undefine maintenance_pipe;
+
+  undefine write_back;
+  undefine last_written;
+  write_back_last_slot := false;
+  read_turn := SCRUB_TURN;
+
+  undefine apb;
+  apb.op := NO_OP;
+  commit := COMMIT_IDLE;
+  undefine bc0_left;
+  undefine walk_bank;
+  undefine walk_issued;
+  undefine walk_done;
+  undefine walk_bad;
+  rollback_pending := false;
+
+  -- ROLLBACK needs a swap since reset, so the shadow starts out dirty.
+  shadow_dirty := true;
+  ue_found := false;
+  undefine unrepaired;
+  clear_step := 0;
+end;
+
+-- Reset may come in any cycle, the clear included, and the bank it points at does not matter.
+ruleset first_bank: bank_t do
+  rule "reset"
+    RESETS = 1
+  ==>
+  begin
+    reset_control(first_bank);
+  end;
+end;
+
+-- state after reset and the bank clear, with a stuck cell from the start if the run asks for one
+ruleset first_bank: bank_t; first: crossing_t; stuck_bank: bank_t; stuck_row: row_t do
   startstate
   begin
+    lag := SLICE_LAG;
+    reset_control(first_bank);
+    undefine clear_step;
     phase := 0;
     crossing := first;
-    if jet then
-      lag := JET_LAG;
-    else
-      lag := 0;
-    end;
-    undefine tags;
-    for i: lag_t do
-      if i <= lag then
-        tags[i] := 0;
-      end;
-    end;
 
-    pointer := 0;
-    drain := 0;
     for b: bank_t do
       for r: row_t do
         sram[b][r].value := 0;
@@ -675,28 +796,12 @@ ruleset jet: boolean; first: crossing_t do
     end;
     upsets := 0;
     undefine stuck;
-    undefine busy;
-
-    undefine slice_pipe;
-    undefine maintenance_pipe;
-
-    undefine write_back;
-    undefine last_written;
-    write_back_last_slot := false;
-    read_turn := SCRUB_TURN;
-
-    undefine apb;
-    apb.op := NO_OP;
-    commit := COMMIT_IDLE;
-    undefine bc0_left;
-    undefine walk_issued;
-    undefine walk_done;
-    undefine walk_bad;
-    rollback_pending := false;
-
-    -- ROLLBACK needs a swap since reset, so the shadow starts out dirty.
-    shadow_dirty := true;
-    ue_found := false;
+    if STUCK_AT_START = 1 then
+      upsets := 1;
+      stuck.bank := stuck_bank;
+      stuck.row := stuck_row;
+      sram[stuck_bank][stuck_row].health := CORRECTABLE;
+    end;
   end;
 end;
 

@@ -1,0 +1,307 @@
+// ROLLBACK against the checksum walk of a commit that was cancelled or cut by a resync
+
+#include <cstdio>
+#include <string>
+
+#include "bench.h"
+#include "scenario.h"
+#include "stimulus.h"
+
+namespace tb {
+
+namespace {
+
+int phase_of(const Bench& bench, uint64_t cycle) { return static_cast<int>((cycle - bench.crossing_phase0(0)) % 9); }
+
+// Walk timing with the shadow free and no other APB transfer after C, so
+// G = C + 1 and I_0 is the first cycle of phases 0 to 7 from C + 3
+struct WalkCycles {
+  uint64_t ready = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
+WalkCycles walk_cycles(const Bench& bench, uint64_t ready) {
+  WalkCycles walk;
+  walk.ready = ready;
+  walk.first = ready + 3;
+  while (phase_of(bench, walk.first) == 8) ++walk.first;
+  uint64_t reads = static_cast<uint64_t>(bench.grid() * bench.grid() / 4 + bench.core() * 8);
+  uint64_t phase = static_cast<uint64_t>(phase_of(bench, walk.first));
+  walk.last = walk.first + (reads - 1) + (phase + reads - 1) / 8;
+  return walk;
+}
+
+uint64_t crossing_with_bcn(Bench& bench, uint32_t bcn, uint64_t ahead) {
+  uint64_t crossing = bench.current_crossing() + ahead;
+  while (bench.lanes().bcn(crossing) != bcn) ++crossing;
+  return crossing;
+}
+
+enum class Stop { kCancel, kResync };
+
+struct Round {
+  Stop stop;
+  int last_refused;  // access of the last refused ROLLBACK, from I_L
+  int accepted;      // access of the accepted ROLLBACK, from I_L
+  bool table_read;   // a table read of the walked bank inside the walk
+};
+
+class RollbackWalk {
+ public:
+  RollbackWalk(Bench& bench, bool resync) : bench_(bench), rng_(bench.rng()), resync_(resync) {}
+  void run();
+
+ private:
+  void round(const Round& plan);
+  void wait_shadow_free();
+  void check_row(int bank, int table, int row, int word, const ApbSeen& seen, const std::string& what);
+  int read_table(int bank, int table, int row, int word, ApbSeen& seen);
+  void check_frames(uint64_t from, int old_bank, int new_bank);
+
+  Bench& bench_;
+  std::mt19937_64& rng_;
+  bool resync_;
+  Config configs_[2];
+};
+
+void RollbackWalk::wait_shadow_free() {
+  bench_.run_until([&] { return !(bench_.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the shadow to drain");
+}
+
+int RollbackWalk::read_table(int bank, int table, int row, int word, ApbSeen& seen) {
+  uint16_t window = table ? DCT_WIN_JET(bank) : DCT_WIN_CAL(bank);
+  seen = bench_.apb(static_cast<uint16_t>(window + DCT_ROW_STRIDE * row + 4 * word), false);
+  return static_cast<int>(seen.cycles);
+}
+
+// The row as the testbench wrote it, independent of the model's decoder
+void RollbackWalk::check_row(int bank, int table, int row, int word, const ApbSeen& seen, const std::string& what) {
+  const dct::Row& data = table ? configs_[bank].jet[row] : configs_[bank].cal[row];
+  uint32_t want = get_bits(data, 32 * word, word == 6 ? 30 : 32);
+  if (seen.slverr || seen.rdata != want) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%s: %s row %d word %d of bank %d read 0x%08x slverr %d, written 0x%08x",
+                  what.c_str(), table ? "JET" : "CAL", row, word, bank, seen.rdata, seen.slverr ? 1 : 0, want);
+    bench_.error(text);
+  }
+}
+
+// From the given cycle every frame carries the old bank until a BCN 0 frame
+// that carries the new one, and no old frame follows it
+void RollbackWalk::check_frames(uint64_t from, int old_bank, int new_bank) {
+  int old_frames = 0, new_frames = 0;
+  for (const auto& frame : bench_.seen_frames()) {
+    if (frame.cycle < from) continue;
+    uint64_t header = frame.words.lane0[0];
+    int bank = static_cast<int>((header >> 4) & 1u);
+    uint32_t epoch = static_cast<uint32_t>((header >> 32) & 0xFFu);
+    uint32_t bcn = static_cast<uint32_t>((header >> 40) & 0xFFFu);
+    int expected_bank = new_frames ? new_bank : old_bank;
+    if (!new_frames && bank == new_bank && bcn == 0) expected_bank = new_bank;
+    if (bank != expected_bank || epoch != configs_[bank].params.epoch) {
+      char text[160];
+      std::snprintf(text, sizeof text, "frame at cycle %llu, BCN %u: bank %d epoch 0x%02x, expected bank %d epoch 0x%02x",
+                    static_cast<unsigned long long>(frame.cycle), bcn, bank, epoch, expected_bank,
+                    configs_[expected_bank].params.epoch);
+      bench_.error(text);
+    }
+    if (bank == new_bank) ++new_frames;
+    else ++old_frames;
+  }
+  if (!old_frames || new_frames < 4)
+    bench_.error("rollback frames: " + std::to_string(old_frames) + " before the swap, " + std::to_string(new_frames) +
+                 " after it");
+}
+
+void RollbackWalk::round(const Round& plan) {
+  bool resync = plan.stop == Stop::kResync;
+  wait_shadow_free();
+  int active = bench_.model().active_bank();
+  int walked = bench_.shadow_bank();
+  uint32_t status = bench_.status();
+  if (status & (DCT_CFG_STATUS_DIRTY | DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ROLLBACK_PENDING))
+    bench_.error("round starts with CFG_STATUS 0x" + hex(status).substr(8));
+
+  // COMMIT of the clean shadow at phase 3 of a chosen crossing
+  bool ue = false;
+  bench_.expect_write(DCT_REG_COMMIT_CRC, bench_.model().walk_crc(walked, ue), false, "COMMIT_CRC");
+  bench_.expect_write(DCT_REG_COMMIT_ORBIT, (bench_.read(DCT_REG_ORBIT) + 10) & 0xFFFFFF, false, "COMMIT_ORBIT");
+  // With BCN 3 the relock BC0 comes after the datapath has emptied and early
+  // enough for several ROLLBACKs before the walk ends
+  uint64_t start = crossing_with_bcn(bench_, resync ? 3 : 4, 2);
+  uint64_t from = bench_.crossing_phase0(start);
+  uint64_t commit_access = from + 3;
+  ApbSeen seen = bench_.apb_at(commit_access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+  if (seen.slverr) bench_.error("COMMIT refused");
+  WalkCycles walk = walk_cycles(bench_, commit_access - 1 + seen.cycles);
+  bench_.note("walk of bank " + std::to_string(walked) + ": C " + std::to_string(walk.ready) + ", I_0 " +
+              std::to_string(walk.first) + ", I_L " + std::to_string(walk.last));
+
+  // stop the commit once its walk runs
+  uint64_t stop_access = walk.first + static_cast<uint64_t>(resync ? 1 : pick(rng_, 1, 4));
+  if (resync) {
+    bench_.apb_at(stop_access, DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC);
+  } else if (bench_.apb_at(stop_access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_CANCEL).slverr) {
+    bench_.error("CANCEL refused");
+  }
+  uint32_t stopped = bench_.status();
+  uint32_t result = resync ? DCT_RESULT_RESYNC : DCT_RESULT_CANCELLED;
+  if ((stopped & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(stopped) != result)
+    bench_.error("stopped commit: CFG_STATUS 0x" + hex(stopped).substr(8));
+  // monitor state before the refused ROLLBACKs
+  bench_.expect_write(DCT_REG_MON_STATUS, DCT_MON_COMMIT_FAILED | DCT_MON_SLVERR, false, "MON_STATUS clear");
+  uint32_t slverr_before = bench_.read(DCT_REG_MON_SLVERR);
+  uint32_t rollbacks_before = bench_.read(DCT_REG_MON_RESULT(DCT_RESULT_ROLLBACK));
+
+  if (resync) {
+    bench_.wait_lock(40);
+    if (bench_.cycle() + 20 > walk.last)
+      bench_.error("relock at cycle " + std::to_string(bench_.cycle()) + " leaves no room before I_L " +
+                   std::to_string(walk.last));
+  }
+
+  // refused ROLLBACKs, the last at a fixed distance from I_L
+  uint64_t last_refused = walk.last + static_cast<uint64_t>(plan.last_refused);
+  uint32_t refused = 0;
+  bool status_read = false, table_read = false;
+  uint64_t table_ready = 0;
+  auto rollback = [&](uint64_t access) {
+    bool refused_now = bench_.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK).slverr;
+    if (!refused_now) bench_.error("ROLLBACK accepted with access " + std::to_string(access) + ", I_L " +
+                                   std::to_string(walk.last));
+    ++refused;
+  };
+  while (bench_.cycle() + 24 < last_refused) {
+    rollback(bench_.cycle() + 1 + static_cast<uint64_t>(pick(rng_, 0, 12)));
+    if (!status_read && refused >= 1) {
+      uint32_t now = bench_.status();
+      if (DCT_CFG_STATUS_RESULT(now) != result || (now & (DCT_CFG_STATUS_ROLLBACK_PENDING | DCT_CFG_STATUS_BUSY)) ||
+          DCT_CFG_STATUS_EPOCH(now) != configs_[active].params.epoch)
+        bench_.error("CFG_STATUS after refused ROLLBACKs 0x" + hex(now).substr(8));
+      status_read = true;
+    }
+    if (plan.table_read && !table_read && refused >= 3) {
+      // waits for the walk and completes as an access in I_L + 5 would
+      int table = pick(rng_, 0, 1);
+      int row = pick(rng_, 0, bench_.model().table_rows(table) - 1);
+      int word = pick(rng_, 0, 6);
+      uint64_t access = bench_.cycle() + 1;
+      ApbSeen read;
+      read_table(walked, table, row, word, read);
+      table_ready = access + read.cycles - 1;
+      bench_.note("table read during the walk, access " + std::to_string(access) + ", pready " +
+                  std::to_string(table_ready));
+      if (table_ready < walk.last + 6 || table_ready > walk.last + 5 + 9 + 6)
+        bench_.error("table read with access " + std::to_string(access) + " ready in " + std::to_string(table_ready) +
+                     ", expected I_L + 6 to I_L + 20 with I_L " + std::to_string(walk.last));
+      check_row(walked, table, row, word, read, "table read during the walk");
+      table_read = true;
+      break;
+    }
+  }
+  if (plan.table_read && !table_read) bench_.error("no room for the table read inside the walk");
+  if (!plan.table_read) rollback(last_refused);
+  if (refused < (resync ? 2u : 3u) || !status_read) bench_.error("only " + std::to_string(refused) + " ROLLBACKs inside the walk");
+
+  // the accepted ROLLBACK
+  uint64_t accept_access = plan.table_read ? bench_.cycle() + 1 : walk.last + static_cast<uint64_t>(plan.accepted);
+  if (accept_access < walk.last + 6) bench_.error("accepted ROLLBACK planned inside the walk");
+  seen = bench_.apb_at(accept_access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+  if (seen.slverr)
+    bench_.error("ROLLBACK refused with access " + std::to_string(accept_access) + ", I_L " +
+                 std::to_string(walk.last));
+  uint64_t accepted_ready = accept_access - 1 + seen.cycles;
+  uint32_t pending = bench_.status();
+  if (!(pending & DCT_CFG_STATUS_ROLLBACK_PENDING) || DCT_CFG_STATUS_RESULT(pending) != result)
+    bench_.error("CFG_STATUS after the accepted ROLLBACK 0x" + hex(pending).substr(8));
+
+  // the refused ROLLBACKs counted as SLVERR only
+  uint32_t slverr_after = bench_.read(DCT_REG_MON_SLVERR);
+  if (slverr_after != slverr_before + refused)
+    bench_.error("SLVERR count " + std::to_string(slverr_after) + ", expected " +
+                 std::to_string(slverr_before + refused));
+  uint32_t mon_status = bench_.read(DCT_REG_MON_STATUS);
+  if ((mon_status & DCT_MON_COMMIT_FAILED) || !(mon_status & DCT_MON_SLVERR))
+    bench_.error("MON_STATUS after the refused ROLLBACKs 0x" + hex(mon_status).substr(8));
+  if (bench_.read(DCT_REG_MON_RESULT(DCT_RESULT_ROLLBACK)) != rollbacks_before)
+    bench_.error("ROLLBACK result counted before the swap");
+
+  // swap at the next crossing with BCN 0
+  uint64_t swap = bench_.current_crossing();
+  while (bench_.lanes().bcn(swap) != 0 || bench_.crossing_phase0(swap) <= accepted_ready) ++swap;
+  uint64_t swap_phase0 = bench_.crossing_phase0(swap);
+  uint32_t before = bench_.apb_at(swap_phase0 - 5, DCT_REG_CFG_STATUS, false).rdata;
+  uint32_t after = bench_.apb_at(swap_phase0 + 2, DCT_REG_CFG_STATUS, false).rdata;
+  if (!(before & DCT_CFG_STATUS_ROLLBACK_PENDING) || (before & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(active))
+    bench_.error("CFG_STATUS just before the swap 0x" + hex(before).substr(8));
+  if ((after & DCT_CFG_STATUS_ROLLBACK_PENDING) || (after & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(walked) ||
+      DCT_CFG_STATUS_RESULT(after) != DCT_RESULT_ROLLBACK || !(after & DCT_CFG_STATUS_SHADOW_IN_USE) ||
+      DCT_CFG_STATUS_EPOCH(after) != configs_[walked].params.epoch)
+    bench_.error("CFG_STATUS just after the swap 0x" + hex(after).substr(8));
+  if (bench_.read(DCT_REG_MON_RESULT(DCT_RESULT_ROLLBACK)) != rollbacks_before + 1)
+    bench_.error("ROLLBACK result not counted once");
+
+  // table reads of both banks still complete, the draining one within four phase 8s
+  for (int bank : {active, walked}) {
+    int table = pick(rng_, 0, 1);
+    int row = pick(rng_, 0, bench_.model().table_rows(table) - 1);
+    int word = pick(rng_, 0, 6);
+    ApbSeen read;
+    if (read_table(bank, table, row, word, read) > 9 * 5)
+      bench_.error("table read of bank " + std::to_string(bank) + " after the swap took " +
+                   std::to_string(read.cycles) + " cycles");
+    check_row(bank, table, row, word, read, "table read after the swap");
+  }
+
+  bench_.run_crossings(12);
+  check_frames(walk.ready, active, walked);
+}
+
+void RollbackWalk::run() {
+  int core = bench_.core();
+  bench_.lanes().set_generator([this, core](uint64_t) { return physics_grid(core, rng_, 8, 4); });
+  bring_up(bench_, kOrbit, [](int lane) { return lane % 5; });
+
+  // two commits, so that either bank is configured and a rollback is allowed
+  for (uint32_t epoch : {0x11u, 0x22u}) {
+    int bank = bench_.shadow_bank();
+    configs_[bank] = random_config(rng_, core);
+    configs_[bank].params.epoch = epoch;
+    configure(bench_, configs_[bank]);
+  }
+
+  const Round cancels[] = {
+      {Stop::kCancel, 5, 8, false},
+      {Stop::kCancel, 2, 6, false},
+      {Stop::kCancel, 0, 0, true},
+  };
+  if (resync_) {
+    round({Stop::kResync, 5, 8, false});
+    round({Stop::kResync, 2, 6, false});
+  } else {
+    for (const Round& plan : cancels) round(plan);
+  }
+
+  // the port is free: a shadow write and a full commit after the last rollback
+  wait_shadow_free();
+  int shadow = bench_.shadow_bank();
+  int row = pick(rng_, 0, bench_.model().table_rows(1) - 1);
+  bench_.expect_write(static_cast<uint16_t>(DCT_WIN_JET(shadow) + DCT_ROW_STRIDE * row), static_cast<uint32_t>(rng_()),
+                      false, "shadow write after the rollbacks");
+  Config last = random_config(rng_, core);
+  last.params.epoch = 0x33;
+  configure(bench_, last);
+  if (DCT_CFG_STATUS_EPOCH(bench_.status()) != 0x33) bench_.error("commit after the rollbacks did not swap");
+  bench_.run_crossings(crossings(bench_, 20));
+}
+
+void test_rollback_walk(Bench& bench) { RollbackWalk(bench, false).run(); }
+void test_rollback_walk_resync(Bench& bench) { RollbackWalk(bench, true).run(); }
+
+const TestRegistration kRollbackWalk("top_rollback_walk", test_rollback_walk);
+const TestRegistration kRollbackWalkResync("top_rollback_walk_resync", test_rollback_walk_resync);
+
+}  // namespace
+
+}  // namespace tb
