@@ -283,9 +283,14 @@ pending until it has been used by one event, also across a resync, and reads
 At lock, the read point of the BC0 crossing is ``R = first header cycle + w +
 4``, and each lane of the window is aligned at tap ``R - (its header cycle)``,
 which is 0 to 4. Lanes outside the window stay unaligned. The phase counter
-is brought into step by holding it in phase 8 for the extra cycles needed, and
-a memory operation starts only in the first cycle of a phase 8, so no
-operation is cut short. The first crossing processed after lock is the one
+is brought into step by holding it in phase 8. While the block is locked, a
+phase 8 is held until the next cycle is ``A_n + 2`` for some crossing n (the
+phase 0 of `Latency`_), so phase 0 falls only in such cycles. This adds 0 to 8
+cycles to the first phase 8 after a lock and none later. A lock whose
+crossings keep the phase of the previous lock, as after a resync with the
+lanes unchanged, adds none, and phases 0 to 7 run on through crossings 0 and
+1 of the lock orbit. A memory operation starts only in the first cycle of a
+phase 8, so no operation is cut short. The first crossing processed after lock is the one
 with BCN 2 (``FIRST_BCN``), and every crossing after it is processed and
 output. Crossings 0 and 1 of the lock orbit produce no output frame.
 
@@ -655,7 +660,7 @@ positions. The rules below were settled with the protocol model (see
 - Corrections found by the maintenance decoder are not queued for write-back.
 - The walk holds the table request port until it has read every row, so a
   table transfer that arrives during a walk waits for it. A new commit starts
-  its walk from the first row.
+  its walk from the first row. The cycles are given in `Walk timing`_.
 - The scrubber always has a row to read, so a write-back takes at most every
   other phase 8. An APB read of a bank in use is served by the fourth phase 8
   after it is issued at the latest.
@@ -1015,7 +1020,8 @@ valid while ``pready`` is high.
        a commit or rollback is pending or
        while unlocked; CANCEL with nothing pending; ROLLBACK when no swap has
        happened since reset, the shadow is dirty, a commit or rollback is
-       pending, or the block is unlocked
+       pending, the block is unlocked, or a checksum walk holds the table
+       request port (see `Walk timing`_)
    * - TABLE_CLEAR
      - both or neither of ROW and BANK set, or the row is past the table
    * - 0x400 to 0x5FF
@@ -1037,12 +1043,11 @@ valid while ``pready`` is high.
      - LANE of LANES or more (RING 0) or of 2 or more (RING 1), or WORD of 9
        or more, after the byte strobes
 
-A failed write changes nothing, and a failed read returns 0 and changes
-nothing (``SPY_ADDR`` does not advance).
    * - monitor window
      - unmapped offset, or a write to a RO monitor register
 
-A failed write changes nothing.
+A failed write changes nothing, and a failed read returns 0 and changes
+nothing (``SPY_ADDR`` does not advance).
 
 Configuration
 -------------
@@ -1071,33 +1076,185 @@ every CAL row in order, words 0 to 6, then every JET row, words 0 to 6, then
 the 9 words of the shadow PARAM block, each 32-bit word least significant byte
 first, exactly as APB reads return them.
 
+The check takes the first of these that applies:
+
 - An uncorrectable row during the walk fails the commit with UE.
 - A mismatch fails it with MISMATCH.
-- On a match the commit arms if the target orbit T is in the future, that is
-  ``(T - O) mod 2^24`` is between 1 and ``2^23 - 1``, where O is the orbit of
-  the crossing in calibration at that moment. Otherwise it fails with PAST.
-  The wrap of the orbit counter is handled by that rule.
+- The commit fails with PAST unless the target orbit T is in the future, that
+  is ``(T - O) mod 2^24`` is between 1 and ``2^23 - 1``, where O is the orbit
+  of the crossing in calibration in the check cycle Q of `Walk timing`_. The
+  wrap of the orbit counter is handled by that rule.
+- Otherwise the commit arms.
 
 An armed commit swaps the banks at phase 0 of the crossing with BCN 0 and
 orbit T. That crossing and every later one are tagged with the new bank. The
 decision point is the phase 8 just before that phase 0. A scrub read of the
 shadow bank issued in an earlier phase 8, or an APB read of the shadow bank
-that completes before the swap, that finds an uncorrectable row fails the
-commit with UE. A row found uncorrectable by a read issued in the decision
-phase 8 or later belongs to the new active bank and is masked and flagged
-like any other. CANCEL fails a pending commit or rollback with CANCELLED, and a
-resync with RESYNC. A failed commit unlocks the shadow and leaves the banks as they
-were.
+whose ``pready`` is at or before the phase 0 of the swap, that finds an
+uncorrectable row fails the commit with UE. A row found uncorrectable by a
+read issued in the decision phase 8 or later belongs to the new active bank
+and is masked and flagged like any other. CANCEL fails a pending commit or
+rollback with CANCELLED, and a resync with RESYNC. A failed commit unlocks the
+shadow and leaves the banks as they were. `Walk timing`_ gives the cycle of
+each of these results.
 
 After a swap the new active bank counts as configured, DIRTY is cleared, RESULT
 is OK and the old bank drains for 9 crossings.
+
+Walk timing
+~~~~~~~~~~~
+
+The walk is one request on the table request port, which it shares with APB
+table transfers. It reads one shadow row in every cycle of phases 0 to 7 and
+none in phase 8. The cycles of a commit are named as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Cycle
+   * - C
+     - ``pready`` of the COMMIT write (its access cycle plus one)
+   * - W
+     - the first cycle from C on in which SHADOW_IN_USE is 0
+   * - G
+     - the walk is granted the port: the first cycle from ``W + 1`` in which
+       no other request holds the port and no APB transfer is between its
+       access cycle and its ``pready``, both included
+   * - ``I_0``
+     - the first read: the first cycle of phase 0 to 7 from ``G + 2``
+   * - ``I_k``
+     - read k: the k-th cycle of phase 0 to 7 after ``I_0``
+   * - ``I_L``
+     - the last read, ``k = N - 1``
+   * - Q
+     - the check, ``I_L + 15``
+
+Read k is CAL row k for k below ``GRID*GRID/4`` and JET row
+``k - GRID*GRID/4`` after that, so N is ``GRID*GRID/4 + CORE*8`` (272 at
+CORE 16, 128 at CORE 8). With the phase p of ``I_0`` and no phase 8 held
+longer at lock, ``I_k = I_0 + k + floor((p + k) / 8)``. Once granted the walk
+yields only to phase 8. APB transfers and clears cannot get the port,
+write-backs, scrub reads and reads of a bank in use take phase 8, and the
+datapath does not read the shadow once its drain has ended.
+
+After a swap at phase 0 ``P0_s``, SHADOW_IN_USE is 1 in cycles ``P0_s + 1``
+to ``P0_(s+9)``, so a COMMIT written during the drain has ``W = P0_(s+9) +
+1`` and otherwise ``W = C``. With no other APB transfer and no earlier walk
+still running, ``G = W + 1``. A walk holds the port from G to ``I_L + 5``,
+and an APB table transfer holds it from its access cycle to its ``pready``.
+An APB table transfer that waits for a walk completes exactly as a transfer
+with access cycle ``I_L + 5`` would.
+
+Read k sees the SRAM content of the edge of ``I_k``, so an upset injected
+before that edge is found by it and a later one is not. Its event cycle is
+``E = I_k + 6`` and it counts as an APB read of the shadow bank (see `Memory
+counts`_). An uncorrectable row does not stop the walk. The CRC of the shadow
+PARAM block is added in cycles ``I_L + 6`` to ``I_L + 14`` and the check of
+`Commit`_ is made in cycle Q, where O is the value that a read of ORBIT with
+access cycle Q returns.
+
+.. list-table:: Results of a commit
+   :header-rows: 1
+
+   * - End
+     - Cycle in which it is decided
+     - First cycle of the new CFG_STATUS
+   * - UE, MISMATCH or PAST from the check
+     - Q
+     - ``Q + 1``: RESULT set, BUSY 0, WALK_CRC updated
+   * - armed
+     - Q
+     - ``Q + 1``: ARMED 1, WALK_CRC updated
+   * - OK (swap)
+     - the phase 8 that issues the BC0 crossing of orbit T, Q or later
+     - ``P0_s + 1``: RESULT OK, BUSY and ARMED 0, ACTIVE, EPOCH,
+       CONFIGURED, DIRTY 0, SHADOW_IN_USE 1
+   * - UE from a scrub or APB read, see below
+     - u
+     - ``u + 1``: RESULT UE, BUSY 0
+   * - CANCELLED
+     - access cycle a of the CANCEL write
+     - ``a + 1``, its ``pready``
+   * - RESYNC
+     - ``a + 2`` for a RESYNC write with access cycle a
+     - ``a + 3``
+
+A read of CFG_STATUS or WALK_CRC with access cycle t returns the state of
+cycle t. When Q is itself the phase 8 that issues the BC0 crossing of orbit
+T, the commit arms and swaps at the following phase 0, and ARMED reads 1
+only in that phase 0. After a walk that met an uncorrectable row, the value of
+WALK_CRC is not specified.
+
+An uncorrectable shadow row found by a scrub read issued in the phase 8 cycle
+X reaches the commit in cycle ``u = X + 4``, and one found by an APB table
+read of the shadow in ``u = pready - 1``. With u from C to W, or from
+``I_L + 6`` to the decision phase 8, the commit fails in u. With u from
+``W + 1`` to ``I_L + 5`` the row is remembered and the commit fails with UE
+at Q, like a row found by the walk. A row found before C or after the
+decision phase 8 does not touch the commit.
+
+A commit that fails before G starts no walk. From G on, the walk reads all N
+rows whatever happens to its commit. A ROLLBACK write with access cycle from
+``G + 1`` to ``I_L + 5`` returns SLVERR, because its swap would put the
+walked bank in use and the walk could not finish. The walk of a later commit is granted
+after this one, in its cycle ``I_L + 6`` at the earliest.
+
+The monitor event of a result and the event cycle c of ``TRIG_COMMIT_FAIL``
+are the first cycle of the new RESULT in the table.
+
+For example, at CORE 16 a COMMIT write with access cycle ``P0_m + 3`` (phase
+3 of crossing m), with the shadow not in use and no other APB transfer until
+the result, runs as in the table. The CORE 8 column holds the same commit at
+CORE 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CORE 16
+     - CORE 8
+   * - C
+     - ``P0_m + 4``
+     - ``P0_m + 4``
+   * - G
+     - ``P0_m + 5``
+     - ``P0_m + 5``
+   * - ``I_0``, CAL row 0
+     - ``P0_m + 7``
+     - ``P0_m + 7``
+   * - CAL rows 1 to 8
+     - phases 0 to 7 of crossing ``m + 1``
+     - phases 0 to 7 of crossing ``m + 1``
+   * - JET row 0
+     - ``P0_(m+18) + 7`` (k = 144)
+     - ``P0_(m+8) + 7`` (k = 64)
+   * - JET row 5, E of its read
+     - ``P0_(m+19) + 4``, E = ``P0_(m+20) + 1``
+     - ``P0_(m+9) + 4``, E = ``P0_(m+10) + 1``
+   * - ``I_L``, last JET row
+     - ``P0_(m+34) + 6``
+     - ``P0_(m+16) + 6``
+   * - Q, O is the orbit of crossing
+     - ``P0_(m+36) + 3``, ``m + 36``
+     - ``P0_(m+18) + 3``, ``m + 18``
+   * - RESULT, c of ``TRIG_COMMIT_FAIL``
+     - ``P0_(m+36) + 4``
+     - ``P0_(m+18) + 4``
+
+If JET row 5 of the shadow is uncorrectable, ``TRIG_MEM_UE`` has its event
+cycle at the E of that read and RESULT shows UE only in the last row of the
+table. With ``ORBIT_LEN`` = 64 and crossing m at BCN 40 of orbit 7, a target
+orbit of 8 fails with PAST at CORE 16, because crossing ``m + 36`` is in
+orbit 8, and arms at CORE 8, where crossing ``m + 18`` is BCN 58 of orbit 7.
 
 Rollback
 ~~~~~~~~
 
 ROLLBACK swaps the banks back at phase 0 of the next crossing with BCN 0. It
 is accepted only if a swap has happened since reset, the shadow has not been
-written or cleared since the last swap and no commit or rollback is pending.
+written or cleared since the last swap, no commit or rollback is pending and
+no checksum walk is running.
 From acceptance until the swap the shadow is locked and COMMIT returns SLVERR.
 After the swap RESULT is ROLLBACK, and the headers carry the epoch and the
 CONFIGURED state of the bank that is active again.
@@ -1195,15 +1352,24 @@ While capture runs and no trigger has been taken, a trigger comes from
    * - uncorrectable table row: any CAL or JET read of either bank (datapath,
        scrub, APB or checksum walk) that is uncorrectable
      - ``TRIG_MEM_UE``
-     - ``MEM_RD_LATENCY + 2`` (6) cycles after the read is issued
+     - ``MEM_RD_LATENCY + 2`` (6) cycles after the read is issued, the E of
+       the read in `Events`_ (walk reads in `Walk timing`_)
    * - failed commit: a commit ends with result MISMATCH, UE, PAST or RESYNC
      - ``TRIG_COMMIT_FAIL``
-     - the first cycle in which ``CFG_STATUS.RESULT`` shows that result
+     - the first cycle in which ``CFG_STATUS.RESULT`` shows that result (see
+       `Walk timing`_)
 
 CANCELLED is not a failure, because software asked for it. The trigger
 crossing T is the crossing at the alignment point in cycle c if that crossing
 is captured, and otherwise the next crossing that is captured. So a lane error
 in crossing m gives ``T = m + 1``, and the bad frame sits in entry ``T - 1``.
+Counted in phases, the crossing at the alignment point in cycle c is the
+crossing n with ``P0_n - 10 <= c <= P0_n - 2``. That is the crossing after
+the one in calibration, or two after it when c is a phase 8. In the example
+of `Walk timing`_ at CORE 16, the uncorrectable JET row gives ``T = m + 21``
+and the failed commit ``T = m + 37``, when those crossings are captured. A
+commit that fails with RESYNC has its c while the block is unlocked, so T is
+the first crossing captured after the next lock.
 Triggers that come in the same cycle are one trigger. Further triggers are
 ignored until the next ARM. TRIGGERED and ``SPY_POSITION.TRIGGER`` show the
 trigger from cycle ``c + 2``, or from ``R_T + 2`` when it waited for T.
@@ -1540,8 +1706,8 @@ the first cycle of a phase 8, and a phase 8 that is held longer at lock still
 gives one access. For an APB table read, E is the cycle in which ``pready``
 of that transfer is high. A table write refused before it reaches the table
 (bank active, draining or locked) reads nothing. The checksum walk reads
-every row of both shadow tables once, also after an uncorrectable row and
-also when the commit has already failed for another reason. Every event that belongs to an APB transfer (the
+every row of both shadow tables once, in the cycles ``I_k`` of `Walk
+timing`_, also after an uncorrectable row and also when the commit has already failed for another reason. Every event that belongs to an APB transfer (the
 decode of the row read by a table read or write, the discard that a table
 write or clear causes, and its SLVERR) has E at or before the cycle of its
 ``pready``, so a monitor read issued after the transfer has completed
@@ -1768,8 +1934,8 @@ counter after software cleared the bit. ENABLE has the same bit layout, and
 PENDING reads ``STATUS & ENABLE``. ``irq`` comes from a flop and is the OR of
 PENDING one cycle earlier.
 
-Registers
-~~~~~~~~~
+Monitor registers
+~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1887,6 +2053,8 @@ Concurrent requests
        point the row belongs to the active bank
    * - rollback and commit
      - the one accepted first wins; the other returns SLVERR
+   * - rollback while the walk of a failed commit runs
+     - the rollback returns SLVERR until the walk has freed the table port
    * - writes during the drain
      - SLVERR to the draining bank
    * - resync during a commit or rollback

@@ -144,10 +144,18 @@ class DctModel {
 
   // Events the harness observes and the model cannot time
   void clear_done();
+  // CFG_STATUS has shown the end of the walk; the model has timed it already
+  // and notes a problem when its own check is still to come
   void walk_done();
-  // Take a walk as done at the first phase 0 with the shadow free (default off)
-  void set_auto_walk(bool enable) { auto_walk_ = enable; }
   void resolve_commit(bool swapped);
+  // Checksum walk: true while the walk of the pending commit has not read
+  // this SRAM row yet (it reads it in a later cycle), and the set of problems
+  // the model found with events it cannot time
+  bool walk_will_read(int sram, int row) const;
+  bool commit_walking() const { return commit_ == CommitState::kWalking; }
+  // an armed capture waits for a trigger from this SPY_CONFIG source
+  bool spy_source_open(uint32_t enable) const;
+  const std::string& model_problem() const { return model_problem_; }
 
   // Upsets on the model's copy of the physical rows
   void flip(int sram, int row, int bit);
@@ -177,11 +185,6 @@ class DctModel {
   // cycle(), and its response is then returned by apb_read or apb_write.
   bool spy_built() const { return spy_en_; }
   void spy_request(uint16_t addr, bool write, uint32_t data, uint8_t strb);
-  // an uncorrectable read or a failed commit fell somewhere in these cycles
-  void spy_event(SpySource source, uint64_t first, uint64_t last);
-  // keep the states whose trigger entry is this one, false when none is
-  bool spy_resolve_trigger(int entry);
-  int spy_states() const { return static_cast<int>(spy_.size()); }
   const SpyState& spy() const { return spy_.front(); }
   int present_tap(int lane) const { return present_tap_[lane]; }
   // set when the model can no longer follow the spy
@@ -257,6 +260,29 @@ class DctModel {
 
   enum class CommitState { kIdle, kWalking, kArmed };
 
+  // One checksum walk, from the COMMIT write to its check cycle Q
+  enum class WalkStage { kWaitFree, kWaitGrant, kReading, kCheck };
+  struct WalkRun {
+    WalkStage stage = WalkStage::kWaitFree;
+    int bank = 0;
+    bool for_commit = true;  // the commit still waits for this walk
+    uint64_t free = 0;       // W
+    uint64_t read_from = 0;  // G + 2
+    int next = 0;            // next read k
+    uint64_t last = 0;       // I_L
+    uint32_t crc = 0;
+    bool ue = false;
+  };
+
+  // A check result, shown from Q + 1
+  struct Decision {
+    bool pending = false;
+    uint32_t result = 0;  // 0 arms
+    uint64_t shown = 0;
+    uint32_t crc = 0;
+    bool crc_known = true;
+  };
+
   struct PendingLoss {
     int lane;
     uint64_t phase0;
@@ -291,8 +317,21 @@ class DctModel {
   // configuration
   void phase0_tick();
   void refresh_frame(Pending& pending, bool keep_options);
-  void commit_evaluate(uint64_t late);
-  void commit_finish(uint32_t result, uint64_t late = UINT64_MAX);
+  void commit_finish(uint32_t result, uint64_t late = UINT64_MAX, uint64_t early = UINT64_MAX);
+  int walk_shift() const;
+  int spec_phase() const;
+  bool phase8_held(uint64_t cycle) const;
+  uint64_t next_phase0() const;
+  bool shadow_in_use(uint64_t cycle) const;
+  void walk_apply();
+  void walk_cycle();
+  void walk_read(WalkRun& walk);
+  void walk_check(WalkRun& walk);
+  void shadow_ue_found(uint64_t u);
+  void spy_source_event(uint32_t enable, uint64_t cycle);
+  void note_problem(const std::string& text) {
+    if (model_problem_.empty()) model_problem_ = text;
+  }
   void swap_banks(bool by_commit);
   bool bank_in_use(int bank) const;
   bool shadow_locked() const;
@@ -316,10 +355,7 @@ class DctModel {
   void mon_flip(int sram, int row);
   void mon_row_written(int sram, int row, uint64_t cycle);
   void mon_tagged(const Pending& pending);
-  void mon_walk(int bank, uint64_t early, uint64_t late, bool partial);
   void mon_result(uint32_t code, uint64_t early, uint64_t late);
-  void mon_walk_open(uint64_t accept);
-  void mon_walk_settled();
   void mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge);
   void mon_spy_event(int bit, uint64_t shown);
   void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge);
@@ -336,9 +372,7 @@ class DctModel {
   bool spy_play_word(const Crossing& crossing, int lane, int word, uint64_t& data, bool& valid) const;
   void spy_tick(SpyState& spy);
   void spy_trigger(SpyState& spy, uint64_t cycle);
-  bool spy_trigger_open(const SpyState& spy, SpySource source) const;
   void spy_capture_start(SpyState& spy, uint64_t r_cycle, uint32_t bcn);
-  void spy_dedupe();
   void spy_finalize(SpyState& spy, int words);
   void spy_end_capture(SpyState& spy, uint64_t freeze_at, uint64_t armed_clear);
   void spy_decide(SpyState& spy);
@@ -398,7 +432,7 @@ class DctModel {
 
   // phase counter
   int phase_ = 8;
-  uint64_t hold_target_ = 0;
+  uint64_t lock_cycle_ = 0;  // cycle of the lock decision
   uint64_t last_phase0_ = 0;
   uint32_t cal_bcn_ = 0;
   uint32_t cal_orbit_ = 0;
@@ -417,8 +451,12 @@ class DctModel {
   BankState pre_swap_{};
   std::array<Params, 2> params_{};
   CommitState commit_ = CommitState::kIdle;
-  bool walk_reported_ = false;
-  bool auto_walk_ = false;
+  std::deque<WalkRun> walks_;
+  uint64_t port_free_ = 0;        // an earlier walk holds the port before this cycle
+  uint64_t drain_end_ = 0;        // the phase 0 in which the drain count reached 0
+  uint64_t commit_accepted_ = 0;  // C
+  Decision decision_;
+  std::string model_problem_;
   uint32_t commit_accept_orbit_ = 0;
   bool commit_uncertain_ = false;
   bool commit_doomed_ = false;
@@ -448,7 +486,6 @@ class DctModel {
   // spy
   std::array<int, kMaxLanes> present_tap_{};
   std::vector<SpyState> spy_;
-  std::vector<SpyWindow> spy_windows_;
   std::vector<std::pair<uint64_t, uint32_t>> spy_lane_events_;  // cycle and trigger enable
   bool spy_new_crossing_ = false;
   uint64_t spy_new_r_ = 0;

@@ -17,6 +17,7 @@ constexpr uint32_t kResultPast = DCT_RESULT_PAST;
 constexpr uint32_t kResultCancelled = DCT_RESULT_CANCELLED;
 constexpr uint32_t kResultRollback = DCT_RESULT_ROLLBACK;
 constexpr int kDrainCrossings = 9;
+constexpr uint64_t kMemDecodeCycles = 6;  // a read's event cycle E is I + 6
 
 const uint32_t kParamWidth[9] = {8, 10, 8, 8, 11, 8, 11, 16, 7};
 
@@ -207,7 +208,10 @@ void DctModel::refresh_frame(Pending& pending, bool keep_options) {
 
 void DctModel::phase0_tick() {
   last_phase0_ = now_;
-  if (bank_.drain_count > 0 && --bank_.drain_count == 0) config_changed_ = now_;
+  if (bank_.drain_count > 0 && --bank_.drain_count == 0) {
+    config_changed_ = now_;
+    drain_end_ = now_;
+  }
 
   Pending* pending = nullptr;
   for (Pending& candidate : in_flight_) {
@@ -215,12 +219,6 @@ void DctModel::phase0_tick() {
       pending = &candidate;
       break;
     }
-  }
-
-  // the walk has no specified length, so by default it ends only when the harness reports it
-  if (auto_walk_ && commit_ == CommitState::kWalking && !walk_reported_ &&
-      !bank_in_use(1 - bank_.active)) {
-    commit_evaluate(now_ + 400);
   }
 
   if (pending) {
@@ -266,35 +264,22 @@ void DctModel::swap_banks(bool by_commit) {
     bank_.rollback_pending = false;
   }
   mon_result(bank_.result, before(now_, 2), now_ + 20);
-  walk_reported_ = true;
   config_changed_ = now_;
 }
 
-void DctModel::commit_evaluate(uint64_t late) {
-  walk_reported_ = true;
-  mon_walk_settled();
-  bool ue = false;
-  uint32_t crc = walk_crc(1 - bank_.active, ue);
-  mon_walk(1 - bank_.active, pending_since_, late, false);
-  walk_crc_ = crc;
-  walk_crc_known_ = !ue;
-  if (ue) {
-    commit_finish(kResultUe, late);
-  } else if (crc != commit_crc_) {
-    commit_finish(kResultMismatch, late);
-  } else if (!in_future(commit_orbit_, cal_orbit_)) {
-    commit_finish(kResultPast, late);
-  } else {
-    commit_ = CommitState::kArmed;
-  }
-}
-
-void DctModel::commit_finish(uint32_t result, uint64_t late) {
-  mon_walk_settled();
-  // a walk that has started runs to its end, one that still waits for the drain may never start
-  if (commit_ == CommitState::kWalking && !walk_reported_)
-    mon_walk(1 - bank_.active, pending_since_, now_ + 9 * 60, bank_in_use(1 - bank_.active));
-  mon_result(result, pending_since_, late == UINT64_MAX ? now_ + 20 : late);
+void DctModel::commit_finish(uint32_t result, uint64_t late, uint64_t early) {
+  mon_result(result, early == UINT64_MAX ? pending_since_ : early, late == UINT64_MAX ? now_ + 20 : late);
+  if (early == UINT64_MAX && (result == kResultMismatch || result == kResultUe || result == kResultPast) &&
+      spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL))
+    note_problem("a commit failed in a cycle the model does not know, with the commit-fail trigger enabled");
+  // a walk that has been granted runs on to its last row, one that has not never starts
+  walks_.erase(std::remove_if(walks_.begin(), walks_.end(),
+                              [](const WalkRun& walk) {
+                                return walk.stage == WalkStage::kWaitFree || walk.stage == WalkStage::kWaitGrant;
+                              }),
+               walks_.end());
+  for (WalkRun& walk : walks_) walk.for_commit = false;
+  decision_.pending = false;
   commit_ = CommitState::kIdle;
   bank_.rollback_pending = false;
   bank_.result = result;
@@ -302,8 +287,185 @@ void DctModel::commit_finish(uint32_t result, uint64_t late) {
   config_changed_ = now_;
 }
 
+// Checksum walk, by the cycle rules of the specification. A walk waits for
+// the shadow to leave use (W), is granted the port from W + 1 once no APB
+// transfer is in its access phase and no earlier walk holds it (G), and reads
+// one row in every cycle of phases 0 to 7 from G + 2. The check is made in
+// Q = I_L + 15 and shows from Q + 1.
+//
+// Walk cycles are specification cycles. The model's phase counter, however,
+// runs phase0_offset - 2 cycles behind (one cycle once the offset has been
+// measured), so that registers read at pready show the state of the access
+// cycle. The phase of this cycle is therefore the one the counter takes next,
+// the drain ends in W itself, and the orbit O of cycle Q is the one the
+// counter shows a cycle later.
+
+int DctModel::walk_shift() const { return std::max(0, phase0_offset_ - 2); }
+
+int DctModel::spec_phase() const {
+  if (walk_shift() == 0) return phase_;
+  bool held = phase_ == 8 && phase8_held(now_ + 1);
+  return held ? 8 : (phase_ + 1) % 9;
+}
+
+bool DctModel::shadow_in_use(uint64_t cycle) const {
+  return bank_.drain_count > 0 || (walk_shift() == 0 && drain_end_ == cycle);
+}
+
+bool DctModel::walk_will_read(int sram, int row) const {
+  for (const WalkRun& walk : walks_) {
+    if (!walk.for_commit || walk.stage != WalkStage::kReading) continue;
+    int bank = (sram % 64) >= 32 ? 1 : 0;
+    if (bank != walk.bank || !sram_valid(sram)) return false;
+    int table = sram < kSramJetA ? 0 : 1;
+    int position = sram % 32;
+    int table_row = table ? position * jet_rows_per_position_ + row : row * positions_ + position;
+    if (table_row >= table_rows(table)) return false;
+    int k = table ? cal_rows_ + table_row : table_row;
+    return k >= walk.next;
+  }
+  return false;
+}
+
+// Apply a check result in the first cycle it shows. An armed commit whose
+// target crossing starts in Q + 1 is applied before that phase 0 swaps.
+void DctModel::walk_apply() {
+  if (!decision_.pending) return;
+  bool swap_now = false;
+  if (decision_.result == 0 && phase_ == 0 && now_ == decision_.shown) {
+    for (const Pending& pending : in_flight_) {
+      if (!pending.tagged && pending.phase0 == now_)
+        swap_now = pending.crossing.bcn == 0 && pending.crossing.orbit == commit_orbit_;
+    }
+  }
+  if (now_ <= decision_.shown && !swap_now) return;
+  decision_.pending = false;
+  if (commit_ != CommitState::kWalking) return;
+  walk_crc_ = decision_.crc;
+  walk_crc_known_ = decision_.crc_known;
+  if (decision_.result == 0) {
+    commit_ = CommitState::kArmed;
+    config_changed_ = now_;
+  } else {
+    commit_finish(decision_.result, decision_.shown, decision_.shown);
+  }
+}
+
+void DctModel::walk_cycle() {
+  if (walks_.empty()) return;
+  if (walk_shift() > 1) {
+    note_problem("the walk is timed only for a phase 0 up to 3 cycles after word 8");
+    return;
+  }
+  // a transfer between its access cycle and its pready keeps the port
+  bool apb_busy = apb_access_known_ && apb_access_ <= now_;
+  int phase = spec_phase();
+  uint64_t shift = static_cast<uint64_t>(walk_shift());
+  bool reading = false;
+  for (WalkRun& walk : walks_) {
+    switch (walk.stage) {
+      case WalkStage::kWaitFree:
+        if (shadow_in_use(now_)) break;
+        walk.free = now_;
+        walk.stage = WalkStage::kWaitGrant;
+        break;
+      case WalkStage::kWaitGrant:
+        if (now_ <= walk.free || apb_busy || reading || now_ < port_free_) break;
+        walk.read_from = now_ + 2;
+        walk.stage = WalkStage::kReading;
+        break;
+      case WalkStage::kReading:
+        if (now_ >= walk.read_from && phase != 8) {
+          walk_read(walk);
+          if (walk.next == cal_rows_ + jet_rows_) {
+            walk.last = now_;
+            port_free_ = now_ + 6;
+            walk.stage = WalkStage::kCheck;
+          }
+        }
+        break;
+      case WalkStage::kCheck:
+        if (now_ == walk.last + 15 + shift) walk_check(walk);
+        break;
+    }
+    reading |= walk.stage == WalkStage::kReading || walk.stage == WalkStage::kWaitGrant;
+  }
+  while (!walks_.empty() && walks_.front().stage == WalkStage::kCheck && now_ >= walks_.front().last + 15 + shift)
+    walks_.pop_front();
+}
+
+void DctModel::walk_read(WalkRun& walk) {
+  int k = walk.next++;
+  int table = k < cal_rows_ ? 0 : 1;
+  int row = table ? k - cal_rows_ : k;
+  int sram, index;
+  table_location(table, walk.bank, row, sram, index);
+  Row data, fixed;
+  codec::Status status = codec::decode(sram_row(sram, index), data, fixed);
+  uint64_t event = now_ + kMemDecodeCycles;
+  if (status == codec::Status::kUncorrectable) {
+    walk.ue = true;
+    spy_source_event(DCT_SPY_CONFIG_TRIG_MEM_UE, event);
+  } else {
+    for (int w = 0; w < 7; ++w) {
+      uint32_t word = codec::get_field(data, 32 * w, w == 6 ? 30 : 32);
+      uint8_t bytes[4] = {static_cast<uint8_t>(word), static_cast<uint8_t>(word >> 8),
+                          static_cast<uint8_t>(word >> 16), static_cast<uint8_t>(word >> 24)};
+      walk.crc = codec::crc32(bytes, 4, walk.crc);
+    }
+  }
+  if (status != codec::Status::kClean)
+    mon_memory_read(table, walk.bank, kMonKindApb, status == codec::Status::kUncorrectable, event, event, false);
+}
+
+void DctModel::walk_check(WalkRun& walk) {
+  for (int w = 0; w < 9; ++w) {
+    uint32_t word = params_[walk.bank].word(w);
+    uint8_t bytes[4] = {static_cast<uint8_t>(word), static_cast<uint8_t>(word >> 8),
+                        static_cast<uint8_t>(word >> 16), static_cast<uint8_t>(word >> 24)};
+    walk.crc = codec::crc32(bytes, 4, walk.crc);
+  }
+  if (!walk.for_commit || commit_ != CommitState::kWalking) {
+    walk_crc_known_ = false;
+    return;
+  }
+  uint32_t result = 0;
+  if (walk.ue) {
+    result = kResultUe;
+  } else if (walk.crc != commit_crc_) {
+    result = kResultMismatch;
+  } else if (!in_future(commit_orbit_, cal_orbit_)) {
+    result = kResultPast;
+  }
+  walk.for_commit = false;
+  uint64_t shown = walk.last + 16;
+  decision_ = {true, result, shown, walk.crc, !walk.ue};
+  if (result) spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, shown);
+}
+
+// An uncorrectable shadow row found outside the walk, by a read of the
+// commit's shadow whose result reaches the commit in cycle u
+void DctModel::shadow_ue_found(uint64_t u) {
+  if (commit_ != CommitState::kWalking || u < commit_accepted_) return;
+  for (WalkRun& walk : walks_) {
+    if (!walk.for_commit) continue;
+    bool before_free = walk.stage == WalkStage::kWaitFree || (walk.stage == WalkStage::kWaitGrant && u <= walk.free);
+    if (before_free) {
+      commit_finish(kResultUe, u + 1, u + 1);
+      spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, u + 1);
+      return;
+    }
+    if (walk.stage != WalkStage::kCheck || u <= walk.last + 5) {
+      walk.ue = true;
+      return;
+    }
+  }
+  note_problem("an uncorrectable shadow row reached a commit between its walk and its check");
+}
+
 void DctModel::walk_done() {
-  if (commit_ == CommitState::kWalking) commit_evaluate(now_ ? now_ - 1 : 0);
+  if (commit_ == CommitState::kWalking && !decision_.pending)
+    note_problem("CFG_STATUS showed the end of a checksum walk before the model's check cycle");
 }
 
 void DctModel::resolve_commit(bool swapped) {
@@ -330,9 +492,18 @@ bool DctModel::bank_in_use(int bank) const { return bank == bank_.active || bank
 
 bool DctModel::shadow_locked() const { return commit_ != CommitState::kIdle || bank_.rollback_pending; }
 
+// First phase 0 at or after the last cycle, with any hold of the coming phase 8
+uint64_t DctModel::next_phase0() const {
+  uint64_t edge = now_ ? now_ - 1 : 0;
+  if (phase_ == 0) return edge;
+  uint64_t next = edge + 9 - static_cast<uint64_t>(phase_);
+  while (phase8_held(next)) ++next;
+  return next;
+}
+
 bool DctModel::near_phase0() const {
   uint64_t edge = now_ ? now_ - 1 : 0;
-  uint64_t next = hold_target_ ? hold_target_ : edge + (phase_ == 0 ? 0 : 9 - phase_);
+  uint64_t next = next_phase0();
   return edge - last_phase0_ <= static_cast<uint64_t>(phase_slack_) ||
          next - edge <= static_cast<uint64_t>(phase_slack_);
 }
@@ -361,7 +532,6 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   bool swap_near = commit_ == CommitState::kArmed || bank_.rollback_pending || recent(config_changed_, phase_slack_ + 1);
   if (near_phase0() && bc0_near && swap_near) mask &= ~0x00FF0F7Fu;
   if (near_phase0() && (bank_.drain_count == 1 || recent(config_changed_, phase_slack_ + 1))) mask &= ~0x10u;
-  if (commit_ == CommitState::kWalking && !walk_reported_) mask &= ~0x00000F06u;
   if (commit_doomed_) mask &= ~0x00000F06u;
   if (commit_uncertain_) mask &= ~0x00FF0F7Fu;
   return value;
@@ -421,7 +591,7 @@ ApbResult DctModel::apb_read_registers(uint16_t addr) {
     case DCT_REG_COMMIT_ORBIT:
       return read_response(commit_orbit_);
     case DCT_REG_WALK_CRC:
-      return read_response(walk_crc_, walk_crc_known_ && walk_reported_ ? 0xFFFFFFFFu : 0u);
+      return read_response(walk_crc_, walk_crc_known_ ? 0xFFFFFFFFu : 0u);
     case DCT_REG_TABLE_CLEAR:
       return read_response(0);
     default:
@@ -488,10 +658,6 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
     case DCT_REG_COMMIT_ORBIT: {
       bool pending = commit_ != CommitState::kIdle;
       ApbResult result = pending ? error_response() : ok;
-      if (commit_ == CommitState::kWalking && !walk_reported_) {
-        result.slverr_known = false;
-        if (seen_slverr == 0) pending = false;
-      }
       if (pending) return result;
       if (addr == DCT_REG_COMMIT_CRC) {
         commit_crc_ = merge(commit_crc_, data, strb);
@@ -509,18 +675,32 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
         if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
         commit_ = CommitState::kWalking;
         pending_since_ = edge;
-        walk_reported_ = false;
         commit_doomed_ = false;
         commit_uncertain_ = false;
         commit_accept_orbit_ = cal_orbit_;
+        commit_accepted_ = edge;
         config_changed_ = edge;
-        mon_walk_open(edge);
+        decision_.pending = false;
+        WalkRun walk;
+        walk.bank = 1 - bank_.active;
+        walks_.push_back(walk);
+        // W is C when the shadow is free in C
+        if (!shadow_in_use(edge)) {
+          walks_.back().free = edge;
+          walks_.back().stage = WalkStage::kWaitGrant;
+        }
       } else if (command == DCT_CFG_CTRL_CANCEL) {
         if (!commit_pending && !bank_.rollback_pending) return error_response();
         commit_finish(kResultCancelled);
-        walk_reported_ = true;
       } else if (command == DCT_CFG_CTRL_ROLLBACK) {
-        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || !locked_)
+        // the walk of a failed commit holds the port from G + 1 to I_L + 5
+        bool port_held = false;
+        for (const WalkRun& walk : walks_) {
+          if (walk.stage == WalkStage::kReading && edge >= walk.read_from) port_held = true;
+          if (walk.stage == WalkStage::kCheck && edge <= walk.last + 6) port_held = true;
+        }
+        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || !locked_ ||
+            port_held)
           return error_response();
         bank_.rollback_pending = true;
         pending_since_ = edge;
@@ -584,6 +764,10 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
   bool corrected = false;
   if (!write) {
     if (!table_row_data(table, bank, row, row_data, corrected)) {
+      // E of the read is its pready, and a shadow row reaches the commit a cycle earlier
+      uint64_t edge = before(now_, 1);
+      spy_source_event(DCT_SPY_CONFIG_TRIG_MEM_UE, edge);
+      if (bank != bank_.active) shadow_ue_found(before(edge, 1));
       ApbResult result = error_response();
       result.rdata_mask = 0xFFFFFFFFu;
       return result;
@@ -594,6 +778,9 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
   ApbResult result = shadow_write_check(bank, seen_slverr);
   if (result.slverr) return result;
   if (!table_row_data(table, bank, row, row_data, corrected)) {
+    // the read of a read-modify-write has its event cycle at or before pready only
+    if (spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE))
+      note_problem("a table write met an uncorrectable row with the MEM_UE trigger enabled");
     ApbResult refused = error_response();
     refused.slverr_known = result.slverr_known;
     return refused;

@@ -54,7 +54,7 @@ void DctModel::reset() {
   status_changed_ = 0;
 
   phase_ = 8;
-  hold_target_ = 0;
+  lock_cycle_ = 0;
   last_phase0_ = 0;
   cal_bcn_ = 0;
   cal_orbit_ = 0;
@@ -71,7 +71,11 @@ void DctModel::reset() {
   params_[0] = Params{};
   params_[1] = Params{};
   commit_ = CommitState::kIdle;
-  walk_reported_ = false;
+  walks_.clear();
+  port_free_ = 0;
+  drain_end_ = 0;
+  commit_accepted_ = 0;
+  decision_ = Decision{};
   commit_accept_orbit_ = 0;
   commit_uncertain_ = false;
   commit_doomed_ = false;
@@ -154,14 +158,11 @@ void DctModel::cycle(const LaneInputs& inputs) {
       seek_lock();
     }
 
-    // phase counter, held in phase 8 to line up with the first crossing
-    if (phase_ == 8 && hold_target_ != 0 && now_ < hold_target_) {
-      phase_ = 8;
-    } else {
-      phase_ = (phase_ + 1) % 9;
-    }
-    if (hold_target_ != 0 && now_ >= hold_target_) hold_target_ = 0;
+    // phase counter
+    if (phase_ != 8 || !phase8_held(now_)) phase_ = (phase_ + 1) % 9;
+    walk_apply();
     if (phase_ == 0) phase0_tick();
+    walk_cycle();
   }
   if (spy_en_) spy_cycle();
 
@@ -254,8 +255,19 @@ void DctModel::decide_lock() {
   orbit_ = orbit_preset_;
   next_crossing_ = 1;
   arriving_.clear();
-  hold_target_ = lock_r_ + 9 * kFirstBcn + 8 + phase0_offset_;
+  lock_cycle_ = now_;
   mark_status_change();
+}
+
+// While locked, phase 8 is left only into a phase 0 of the lock's crossings
+// (A_n + 2, here A_n + phase0_offset on the model's counter). The lock is taken
+// as a register, so a phase 8 in the cycle of the decision is not held.
+bool DctModel::phase8_held(uint64_t cycle) const {
+  if (!locked_) return false;
+  uint64_t shift = static_cast<uint64_t>(walk_shift());
+  if (cycle < lock_cycle_ + 2 + shift) return false;
+  uint64_t anchor = (lock_r_ + 8 + static_cast<uint64_t>(phase0_offset_)) % 9;
+  return (cycle + 9 - anchor) % 9 != 0;
 }
 
 void DctModel::crossing_start(uint64_t index) {
@@ -394,9 +406,12 @@ void DctModel::do_resync() {
   locked_ = false;
   collecting_ = false;
   arriving_.clear();
-  hold_target_ = 0;
   mark_status_change();
-  if (commit_ != CommitState::kIdle || bank_.rollback_pending) commit_finish(6);
+  if (commit_ != CommitState::kIdle || bank_.rollback_pending) {
+    // RESULT shows RESYNC from a + 3, two cycles after this pready
+    if (commit_ != CommitState::kIdle) spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, now_ + 1);
+    commit_finish(6);
+  }
   if (spy_en_) spy_resync(now_ ? now_ - 1 : 0);
 }
 

@@ -72,11 +72,6 @@ void MonModel::add(const MonEvent& event) {
   live_.push_back(copy);
 }
 
-void MonModel::withdraw(int tag) {
-  live_.erase(std::remove_if(live_.begin(), live_.end(), [tag](const MonEvent& event) { return event.tag == tag; }),
-              live_.end());
-}
-
 void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
   for (MonExposure& exposure : exposures_) {
     if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
@@ -545,7 +540,14 @@ void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_
   if (status == codec::Status::kClean) return;
   bool uncorrectable = status == codec::Status::kUncorrectable;
   mon_memory_read(table, bank, kMonKindDatapath, uncorrectable, early, late, optional);
-  if (uncorrectable) return;
+  if (uncorrectable) {
+    if (!optional && early == late) {
+      spy_source_event(DCT_SPY_CONFIG_TRIG_MEM_UE, early);
+    } else if (spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE)) {
+      note_problem("an uncorrectable datapath read the model cannot time, with the MEM_UE trigger enabled");
+    }
+    return;
+  }
   int& finds = episodes_[{sram, row}];
   MonEvent dropped;
   dropped.counter = kMonWbDropped;
@@ -778,46 +780,6 @@ void DctModel::mon_cycle() {
   if (now_ % 64 == 0) mon_.fold(now_);
 }
 
-// The checksum walk reads every shadow row once, whatever it finds
-void DctModel::mon_walk(int bank, uint64_t early, uint64_t late, bool partial) {
-  for (int table = 0; table < 2; ++table) {
-    for (int table_row = 0; table_row < table_rows(table); ++table_row) {
-      int sram, index;
-      table_location(table, bank, table_row, sram, index);
-      if (!upset_[sram][index]) continue;
-      Row data, fixed;
-      codec::Status status = codec::decode(sram_row(sram, index), data, fixed);
-      if (status == codec::Status::kClean) continue;
-      bool uncorrectable = status == codec::Status::kUncorrectable;
-      mon_memory_read(table, bank, kMonKindApb, uncorrectable, early, late, partial);
-    }
-  }
-
-  // rows repaired while the walk ran may have been read before the repair
-  for (const MonExposure& exposure : mon_.exposures()) {
-    if (exposure.bank != bank || exposure.end == UINT64_MAX || exposure.end < early || exposure.start > late) continue;
-    if (upset_[exposure.sram][exposure.row]) continue;
-    mon_memory_read(exposure.table, bank, kMonKindApb, exposure.uncorrectable, early, late, true);
-  }
-}
-
-// While the checksum walk runs, the model does not know when it ends, so a
-// failed result (MISMATCH, UE or PAST) may already show. Placeholders keep
-// those counters and COMMIT_FAILED open until the testbench reports the walk.
-void DctModel::mon_walk_open(uint64_t accept) {
-  for (uint32_t code = 2; code <= 4; ++code) {
-    MonEvent event;
-    event.counter = kMonResult + static_cast<int>(code);
-    event.early = accept;
-    event.late = UINT64_MAX / 2;
-    event.optional = true;
-    event.tag = kMonWalkTag;
-    mon_.add(event);
-  }
-}
-
-void DctModel::mon_walk_settled() { mon_.withdraw(kMonWalkTag); }
-
 void DctModel::mon_result(uint32_t code, uint64_t early, uint64_t late) {
   MonEvent event;
   event.counter = kMonResult + static_cast<int>(code);
@@ -895,13 +857,12 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
 
 // A spy strobe. The specification gives the cycle from which SPY_STATUS shows
 // the change but not the strobe's own cycle, so it is placed a few cycles
-// around it. A state of several possible spy states may not be the real one.
+// around it.
 void DctModel::mon_spy_event(int bit, uint64_t shown) {
   MonEvent event;
   event.bit = bit;
   event.early = before(shown, 3);
   event.late = shown + 1;
-  event.optional = spy_.size() > 1 || !spy_windows_.empty();
   mon_.add(event);
 }
 

@@ -45,7 +45,6 @@ constexpr int kMonKindScrub = 1;
 constexpr int kMonKindApb = 2;
 constexpr int kMonStatusBits = 17;
 constexpr int kMonSaturatedBit = 16;
-constexpr int kMonWalkTag = 1;
 constexpr int kMonSpyTriggeredBit = 12;
 constexpr int kMonSpyFrozenBit = 13;
 constexpr int kMonPlaybackDoneBit = 14;
@@ -69,7 +68,6 @@ struct MonEvent {
   int bit = -1;
   uint32_t amount = 1;
   bool optional = false;
-  int tag = 0;  // nonzero for a placeholder that is withdrawn later
 };
 
 // A row that holds an upset between start and end, found by the scrubber on
@@ -94,7 +92,6 @@ class MonModel {
   void reset(int lanes, int jet_rows_per_position);
 
   void add(const MonEvent& event);
-  void withdraw(int tag);
   void add_exposure(const MonExposure& exposure) { exposures_.push_back(exposure); }
   void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
   bool exposed(int sram, int row) const;

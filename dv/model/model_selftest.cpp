@@ -434,12 +434,13 @@ void test_top(int core) {
   uint32_t crc = shadow_crc(model, 1);
   model.apb_write(DCT_REG_COMMIT_CRC, crc, 0xF);
   uint32_t orbit = model.apb_read(DCT_REG_ORBIT).rdata;
-  uint32_t target = (orbit + 3) & 0xFFFFFF;
+  uint32_t target = (orbit + 6) & 0xFFFFFF;
   model.apb_write(DCT_REG_COMMIT_ORBIT, target, 0xF);
   check(!model.apb_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, 0xF).slverr, tag + "COMMIT accepted");
   check(model.apb_write(DCT_REG_COMMIT_CRC, 0, 0xF).slverr, tag + "COMMIT_CRC refused while pending");
-  step(3);
-  model.walk_done();
+  for (int i = 0; i < 9 * 60 && model.commit_walking(); ++i) step(1);
+  // two crossings on, away from the BC0 crossing where CFG_STATUS is left open
+  step(18);
   uint32_t mask = 0;
   ApbResult status = model.apb_read(DCT_REG_CFG_STATUS);
   mask = status.rdata_mask;
@@ -605,11 +606,17 @@ struct Bench {
     }
   }
 
+  // The target is counted from the end of the walk, which takes up to three
+  // orbits of 16 at CORE 16; 0 asks for the current orbit. The call returns
+  // once the walk has been checked.
+  uint32_t target = 0;
   bool commit(uint32_t crc, uint32_t orbits_ahead) {
     write(DCT_REG_COMMIT_CRC, crc);
-    write(DCT_REG_COMMIT_ORBIT, (orbit() + orbits_ahead) & 0xFFFFFF);
+    target = (orbit() + (orbits_ahead ? orbits_ahead + 3 : 0)) & 0xFFFFFF;
+    write(DCT_REG_COMMIT_ORBIT, target);
     bool ok = !write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT).slverr;
-    model.walk_done();
+    for (int i = 0; i < 9 * 60 && model.commit_walking(); ++i) run(1);
+    run(2);
     return ok;
   }
 };
@@ -646,7 +653,7 @@ void test_config() {
 
   // a good commit, then rollback
   check(bench.commit(crc, 2), "config: second COMMIT accepted");
-  uint32_t target = (bench.orbit() + 2) & 0xFFFFFF;
+  uint32_t target = bench.target;
   bench.run_until_orbit(target);
   bench.settle();
   check(bench.model.active_bank() == shadow, "config: swapped");
@@ -775,7 +782,7 @@ void test_repair_and_scrub() {
   bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH, 0x33);
   uint32_t crc = shadow_crc(bench.model, shadow);
   check(bench.commit(crc, 2), "scrub: COMMIT accepted");
-  uint32_t target = (bench.orbit() + 2) & 0xFFFFFF;
+  uint32_t target = bench.target;
   bench.run(9 * 18);
   bench.model.table_location(0, shadow, 3, sram, row);
   bench.model.flip(sram, row, 9 * 4);

@@ -14,7 +14,6 @@ namespace {
 constexpr uint64_t kSlack = 2;
 constexpr uint64_t kOutputStart = 80;
 constexpr uint64_t kFreeze = 90;
-constexpr size_t kMaxStates = 256;
 
 constexpr uint32_t kConfigFields = 0x0F3Fu;
 constexpr uint32_t kPlayFields = 0x33F3Fu;
@@ -70,19 +69,9 @@ int play_length(const SpyState& spy) { return static_cast<int>((spy.play >> 8) &
 
 }  // namespace
 
-bool SpyState::same_control(const SpyState& other) const {
-  return armed == other.armed && capture_busy == other.capture_busy && stopping == other.stopping &&
-         triggered == other.triggered && trigger_pending == other.trigger_pending && frozen == other.frozen &&
-         freeze_pending == other.freeze_pending && freeze_at == other.freeze_at && next == other.next &&
-         filled == other.filled && trigger_entry == other.trigger_entry && after_trigger == other.after_trigger &&
-         current.active == other.current.active && current.last == other.current.last &&
-         window_done == other.window_done;
-}
-
 void DctModel::spy_reset() {
   present_tap_.fill(0);
   spy_.assign(1, SpyState{});
-  spy_windows_.clear();
   spy_lane_events_.clear();
   spy_new_crossing_ = false;
   spy_request_ = false;
@@ -102,11 +91,6 @@ bool DctModel::spy_busy(const SpyState& spy, uint64_t t) const {
   return spy.capture_busy || spy.waiting || spy.playing || spy.starting || t < spy.busy_until;
 }
 
-bool DctModel::spy_trigger_open(const SpyState& spy, SpySource source) const {
-  uint32_t enable = source == SpySource::kMemUe ? DCT_SPY_CONFIG_TRIG_MEM_UE : DCT_SPY_CONFIG_TRIG_COMMIT_FAIL;
-  return spy.armed && !spy.triggered && !spy.trigger_pending && (spy.config & enable);
-}
-
 // Per cycle: timed changes, trigger events, the APB access of this cycle,
 // then the start of a captured crossing
 void DctModel::spy_cycle() {
@@ -123,34 +107,6 @@ void DctModel::spy_cycle() {
   spy_lane_events_.erase(std::remove_if(spy_lane_events_.begin(), spy_lane_events_.end(),
                                         [&](const std::pair<uint64_t, uint32_t>& event) { return event.first <= t; }),
                          spy_lane_events_.end());
-
-  // reported windows: every cycle of the window may be the event
-  for (size_t w = 0; w < spy_windows_.size(); ++w) {
-    const SpyWindow& window = spy_windows_[w];
-    if (t < window.first || t > window.last) continue;
-    std::vector<SpyState> states;
-    for (SpyState& spy : spy_) {
-      if (spy.window_done[w]) {
-        states.push_back(spy);
-        continue;
-      }
-      if (t == window.last) {
-        if (spy_trigger_open(spy, window.source)) spy_trigger(spy, t);
-        spy.window_done[w] = 1;
-        states.push_back(spy);
-        continue;
-      }
-      states.push_back(spy);
-      if (spy_trigger_open(spy, window.source)) {
-        SpyState fired = spy;
-        spy_trigger(fired, t);
-        fired.window_done[w] = 1;
-        states.push_back(fired);
-      }
-    }
-    spy_.swap(states);
-    spy_dedupe();
-  }
 
   // playback decision for the next crossing, in its cycle R - 2
   if (locked_ && lock_r_ + 9 * next_crossing_ == t + 2) {
@@ -176,18 +132,6 @@ void DctModel::spy_cycle() {
     spy_new_crossing_ = false;
     for (SpyState& spy : spy_) spy_capture_start(spy, spy_new_r_, spy_new_bcn_);
   }
-}
-
-void DctModel::spy_dedupe() {
-  std::vector<SpyState> unique;
-  for (SpyState& spy : spy_) {
-    bool seen = false;
-    for (const SpyState& kept : unique) seen |= kept.same_control(spy);
-    if (!seen) unique.push_back(std::move(spy));
-  }
-  spy_.swap(unique);
-  if (spy_.size() > kMaxStates && spy_problem_.empty())
-    spy_problem_ = "more than " + std::to_string(kMaxStates) + " possible spy states";
 }
 
 void DctModel::spy_tick(SpyState& spy) {
@@ -421,73 +365,24 @@ void DctModel::spy_resync(uint64_t edge) {
   }
 }
 
-// Reported event windows. The part of the window already past is applied
-// from the capture log, the rest cycle by cycle in spy_cycle().
-void DctModel::spy_event(SpySource source, uint64_t first, uint64_t last) {
+// Trigger events of the table memory and the commit that the model times
+// itself. An event of the cycle just stepped is applied at once.
+void DctModel::spy_source_event(uint32_t enable, uint64_t cycle) {
   if (!spy_en_) return;
-  uint64_t t = now_;
-  size_t w = spy_windows_.size();
-  spy_windows_.push_back({source, first, last});
-  for (SpyState& spy : spy_) spy.window_done.push_back(0);
-  if (first >= t) return;
-
-  std::vector<SpyState> states;
-  for (SpyState& spy : spy_) {
-    bool added = false;
-    for (uint64_t c = first; c < t && c <= last; ++c) {
-      uint32_t enable = source == SpySource::kMemUe ? DCT_SPY_CONFIG_TRIG_MEM_UE : DCT_SPY_CONFIG_TRIG_COMMIT_FAIL;
-      bool armed_then = c >= spy.arm_cycle && (spy.armed || spy.capture_end > c) && (spy.config & enable) &&
-                        (spy.arm_cycle != 0 || spy.armed);
-      bool earlier = (spy.triggered || spy.trigger_pending) && spy.trigger_cycle <= c;
-      if (!armed_then || earlier) continue;
-
-      SpyState fired = spy;
-      fired.window_done[w] = 1;
-      fired.trigger_cycle = c;
-      size_t found = spy.log.size();
-      for (size_t i = 0; i < spy.log.size(); ++i) {
-        if (spy.log[i].first + 8 >= c) {
-          found = i;
-          break;
-        }
-      }
-      if (found < spy.log.size()) {
-        fired.triggered = true;
-        fired.trigger_pending = false;
-        fired.trigger_entry = spy.log[found].second;
-        fired.trigger_shown = std::max(c, spy.log[found].first) + 2;
-        fired.after_trigger = static_cast<int>(spy.log.size() - 1 - found);
-        int n = post_count(spy);
-        if (fired.after_trigger > n || (fired.after_trigger == n && !fired.current.active)) {
-          if (spy_problem_.empty()) spy_problem_ = "an event window was reported after its capture ended";
-          continue;
-        }
-        if (fired.after_trigger == n) fired.current.last = true;
-      } else {
-        if (!fired.armed) continue;
-        fired.triggered = false;
-        fired.trigger_pending = true;
-      }
-      states.push_back(fired);
-      added = true;
-    }
-    if (last >= t || !added) {
-      if (last < t) spy.window_done[w] = 1;
-      states.push_back(spy);
-    }
+  if (cycle >= now_) {
+    spy_lane_events_.emplace_back(cycle, enable);
+    return;
   }
-  spy_.swap(states);
-  spy_dedupe();
+  for (SpyState& spy : spy_) {
+    if (spy.config & enable) spy_trigger(spy, cycle);
+  }
 }
 
-bool DctModel::spy_resolve_trigger(int entry) {
-  std::vector<SpyState> kept;
-  for (SpyState& spy : spy_) {
-    if (spy.triggered && spy.trigger_entry == entry) kept.push_back(spy);
+bool DctModel::spy_source_open(uint32_t enable) const {
+  for (const SpyState& spy : spy_) {
+    if (spy.armed && !spy.triggered && !spy.trigger_pending && (spy.config & enable)) return true;
   }
-  if (kept.empty()) return false;
-  spy_.swap(kept);
-  return true;
+  return false;
 }
 
 uint32_t DctModel::spy_status(const SpyState& spy, uint64_t t, uint32_t& mask) const {

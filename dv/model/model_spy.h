@@ -12,9 +12,6 @@ constexpr int kSpyEntries = 64;
 constexpr int kSpyWords = 9;
 constexpr int kSpyLanes = 36;
 
-// Trigger sources that the testbench reports with a window of cycles
-enum class SpySource { kMemUe, kCommitFail };
-
 struct SpyRing {
   std::vector<uint64_t> in_data = std::vector<uint64_t>(kSpyEntries * kSpyWords * kSpyLanes, 0);
   std::vector<uint8_t> in_valid = std::vector<uint8_t>(kSpyEntries * kSpyWords * kSpyLanes, 0);
@@ -48,8 +45,7 @@ struct SpyOutputWrite {
   uint64_t r = 0;
 };
 
-// One possible state of the spy. The model keeps several only while the
-// trigger crossing of a reported event window is open.
+// State of the spy
 struct SpyState {
   // registers
   uint32_t config = 0;
@@ -103,16 +99,7 @@ struct SpyState {
   bool played_any = false;
   uint64_t played_r = 0;
 
-  // reported event windows still open in this state
-  std::vector<uint8_t> window_done;
-
   std::vector<SpyFuzz> fuzz;
-  bool same_control(const SpyState& other) const;
-};
-
-struct SpyWindow {
-  SpySource source;
-  uint64_t first = 0, last = 0;
 };
 
 }  // namespace dct

@@ -25,13 +25,13 @@ constexpr size_t kSeenHistory = 256;
 
 bool spy_window(uint16_t addr) { return addr >= DCT_REG_SPY_CTRL && addr < DCT_REG_SPY_CTRL + 0x200u; }
 
+}  // namespace
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "%016" PRIx64, value);
   return text;
 }
-
-}  // namespace
 
 Bench::Bench(const Options& options, int argc, char** argv)
     : options_(options),
@@ -696,6 +696,7 @@ int Bench::finish() {
                 latency_max_);
   if (compared_ == 0) error("no output frame was compared");
   if (!model_.spy_problem().empty()) error("model: " + model_.spy_problem());
+  if (!model_.model_problem().empty()) error("model: " + model_.model_problem());
   if (!model_.frames().empty()) {
     uint64_t now = cycle_ - model_base_;
     for (const auto& frame : model_.frames()) {

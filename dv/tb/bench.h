@@ -20,6 +20,9 @@ class Vdct_top;
 
 namespace tb {
 
+// 16 hex digits, for messages
+std::string hex(uint64_t value);
+
 struct Options {
   std::string test;
   uint64_t seed = 1;

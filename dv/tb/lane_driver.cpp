@@ -53,22 +53,32 @@ void LaneDriver::start(uint64_t cycle, uint32_t orbit_len) {
   frames_.clear();
   base_ = cycle;
   orbit_len_ = orbit_len;
-  change_at_ = UINT64_MAX;
+  changes_.clear();
   grids_.clear();
   errors_.clear();
   for (auto& slips : slips_) slips.clear();
 }
 
 uint32_t LaneDriver::bcn(uint64_t crossing) const {
-  if (crossing < change_at_ || change_at_ == 0) return static_cast<uint32_t>(crossing % orbit_len_);
-  uint32_t next = static_cast<uint32_t>((change_at_ - 1) % orbit_len_) + 1;
-  if (next >= changed_len_) next = 0;
-  return static_cast<uint32_t>((next + (crossing - change_at_)) % changed_len_);
+  for (auto change = changes_.rbegin(); change != changes_.rend(); ++change) {
+    if (change->crossing <= crossing)
+      return static_cast<uint32_t>((change->bcn + (crossing - change->crossing)) % change->length);
+  }
+  return static_cast<uint32_t>(crossing % orbit_len_);
+}
+
+uint32_t LaneDriver::orbit_len_at(uint64_t crossing) const {
+  for (auto change = changes_.rbegin(); change != changes_.rend(); ++change) {
+    if (change->crossing <= crossing) return change->length;
+  }
+  return orbit_len_;
 }
 
 void LaneDriver::change_orbit(uint64_t crossing, uint32_t orbit_len) {
-  change_at_ = crossing;
-  changed_len_ = orbit_len;
+  while (!changes_.empty() && changes_.back().crossing >= crossing) changes_.pop_back();
+  uint32_t next = crossing == 0 ? 0 : bcn(crossing - 1) + 1;
+  if (next >= orbit_len) next = 0;
+  changes_.push_back({crossing, next, orbit_len});
   frames_.erase(frames_.lower_bound(crossing), frames_.end());
 }
 

@@ -59,12 +59,14 @@ class LaneDriver {
 
   int grid() const { return grid_; }
   int lanes() const { return lanes_; }
-  uint32_t orbit_len() const { return orbit_len_; }
+  // length of the latest orbit change, or the starting length
+  uint32_t orbit_len() const { return changes_.empty() ? orbit_len_ : changes_.back().length; }
   uint64_t base() const { return base_; }
   uint32_t bcn(uint64_t crossing) const;
   // From this crossing on the lanes count to a new orbit length, as the
-  // block does after an ORBIT_LEN write
+  // block does after an ORBIT_LEN write. A change replaces every later one.
   void change_orbit(uint64_t crossing, uint32_t orbit_len);
+  uint32_t orbit_len_at(uint64_t crossing) const;
   int skew_at(int lane, uint64_t crossing) const;
   const Grid* grid_of(uint64_t crossing) const;
   // Crossing whose word 0 leaves a lane of this skew in this cycle, or -1
@@ -77,8 +79,12 @@ class LaneDriver {
   bool running_ = false;
   uint64_t base_ = 0;
   uint32_t orbit_len_ = 16;
-  uint64_t change_at_ = UINT64_MAX;
-  uint32_t changed_len_ = 16;
+  struct OrbitChange {
+    uint64_t crossing;
+    uint32_t bcn;  // BCN of that crossing
+    uint32_t length;
+  };
+  std::vector<OrbitChange> changes_;
   Generator generator_;
   std::vector<int> skew_;
   std::vector<uint64_t> first_, last_;

@@ -22,6 +22,8 @@ void configure(Bench& bench, const Config& config, int apb_rows = 8);
 int crossings(const Bench& bench, int fallback);
 // Two flips in two different symbols make a row uncorrectable
 void make_uncorrectable(Bench& bench, int sram, int row);
+// Corrected reads against WB_DONE + WB_DROPPED once nothing is pending, returns WB_DROPPED
+uint64_t check_identity(Bench& bench, const std::string& what);
 
 // Tests in other files add themselves to run_test through a static TestRegistration
 using TestBody = std::function<void(Bench&)>;

@@ -69,12 +69,6 @@ std::map<std::string, TestBody>& registered_tests() {
 
 namespace {
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "%016" PRIx64, value);
-  return text;
-}
-
 // Smoke: lock at mixed skews, configure, physics traffic
 void test_smoke(Bench& bench) {
   auto& rng = bench.rng();

@@ -883,18 +883,6 @@ void test_mon_writeback(Bench& bench) {
   int shadow = bench.shadow_bank();
   int base = shadow ? dct::kSramCalB : dct::kSramCalA;
 
-  auto identity = [&](const std::string& what) {
-    uint64_t corrected = 0;
-    for (int table = 0; table < 2; ++table)
-      for (int bank = 0; bank < 2; ++bank)
-        for (int kind = 0; kind < 2; ++kind)
-          corrected += bench.read(static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(table, bank, kind)));
-    uint64_t done = bench.read(DCT_REG_MON_WB_DONE);
-    uint64_t dropped = bench.read(DCT_REG_MON_WB_DROPPED);
-    expect_equal(bench, "corrected datapath and scrub reads against WB_DONE + WB_DROPPED " + what, done + dropped, corrected);
-    return dropped;
-  };
-
   uint64_t dropped_total = 0;
   for (int round = 0; round < 4; ++round) {
     int position = pick(rng, 0, positions - 1);
@@ -909,7 +897,7 @@ void test_mon_writeback(Bench& bench) {
     }
     wait_repairs(bench, 2 * 16 + 4);
     bench.run_crossings(2);
-    uint64_t dropped = identity("after writes to the SRAM of a pending correction, round " + std::to_string(round));
+    uint64_t dropped = check_identity(bench, "after writes to the SRAM of a pending correction, round " + std::to_string(round));
     dropped_total = dropped;
   }
   bench.note("WB_DROPPED after the writes: " + std::to_string(dropped_total));
@@ -930,7 +918,7 @@ void test_mon_writeback(Bench& bench) {
   if (walk_after > walk_before + 1) bench.error("the walk counted a corrected row more than once");
   wait_repairs(bench, 2 * 4 * static_cast<uint64_t>(core) + 4);
   bench.run_crossings(2);
-  identity("after the commit");
+  check_identity(bench, "after the commit");
   bench.run_crossings(crossings(bench, 10));
 }
 

@@ -240,8 +240,6 @@ Expected finish_capture(Bench& bench, int post, int64_t first, int64_t last, boo
   if (!(status & DCT_SPY_STATUS_TRIGGERED) || (status & DCT_SPY_STATUS_ARMED))
     bench.error("status after the freeze: " + std::to_string(status));
   Position position = read_position(bench);
-  if (bench.model().spy_states() > 1 && !bench.model().spy_resolve_trigger(position.trigger))
-    bench.error("trigger entry " + std::to_string(position.trigger) + " is none the model allows");
 
   uint32_t tag = read_tag(bench, position.trigger);
   int64_t trigger = -1;
@@ -324,7 +322,10 @@ void test_capture_lane(Bench& bench) {
   bench.run_crossings(2 * kOrbit);
 }
 
-// An uncorrectable row of the active CAL bank, found by whichever read comes first
+// An uncorrectable row of the active CAL bank, made right after a phase 8 in
+// SRAM row 3 to 7 of its position, so that the datapath read of this crossing
+// (in P0 + row) finds it first. Its event cycle is that read plus 6, and the
+// trigger crossing is the one at the alignment point then.
 void test_capture_mem_ue(Bench& bench) {
   physics(bench);
   bring_up(bench, kOrbit);
@@ -334,19 +335,30 @@ void test_capture_mem_ue(Bench& bench) {
   bench.run_crossings(static_cast<uint64_t>(pick(bench.rng(), 5, 40)));
 
   int active = bench.model().active_bank();
-  int row = pick(bench.rng(), 0, bench.model().table_rows(0) - 1);
+  int positions = bench.model().cal_positions();
+  int sram_row = pick(bench.rng(), 3, 7);
+  int row = sram_row * positions + pick(bench.rng(), 0, positions - 1);
   int sram, index;
   bench.model().table_location(0, active, row, sram, index);
+  if (index != sram_row) bench.error("CAL row " + std::to_string(row) + " is not in SRAM row " + std::to_string(sram_row));
+
+  // phase 0 of crossing n is R_n + 10
+  uint64_t phase0 = bench.cycle() + 1;
+  phase0 += (9 - (phase0 - (bench.lanes().base() + 14)) % 9) % 9;
+  bench.run(phase0 + 1 - bench.cycle());
   bench.flip(sram, index, 9 * pick(bench.rng(), 0, 12) + pick(bench.rng(), 0, 7));
   bench.flip(sram, index, 9 * pick(bench.rng(), 13, 27) + pick(bench.rng(), 0, 7));
-  // a read issued from the next edge on finds it, and every crossing reads the row
-  uint64_t edge = bench.model().now();
-  uint64_t first = bench.cycle();
-  bench.model().spy_event(dct::SpySource::kMemUe, edge + 1, edge + 9 * 3 + 6);
-  finish_capture(bench, post, crossing_at(bench, first), crossing_at(bench, first + 9 * 3 + 6) + 1, true);
+  uint64_t event = phase0 + static_cast<uint64_t>(sram_row) + 6;
+  int64_t trigger = crossing_at(bench, event);
+  bench.note("CAL row " + std::to_string(row) + " read in P0 + " + std::to_string(sram_row) + ", event cycle " +
+             std::to_string(event) + ", trigger crossing " + std::to_string(trigger));
+  finish_capture(bench, post, trigger, trigger, true);
 }
 
-// Failed commits: MISMATCH, then PAST
+// Failed commits: MISMATCH, then PAST. The result cycle comes from the walk
+// timing of the specification: the walk is granted in C + 1 (no APB transfer
+// then), reads from the first cycle of phase 0 to 7 at or after C + 3, one row
+// in every such cycle, and RESULT shows from I_L + 16, the event cycle c.
 void test_capture_commit(Bench& bench) {
   physics(bench);
   bring_up(bench, kOrbit);
@@ -355,35 +367,51 @@ void test_capture_commit(Bench& bench) {
   bench.load_shadow(config, 2);
   bool ue = false;
   uint32_t crc = bench.model().walk_crc(bench.shadow_bank(), ue);
+  const uint64_t phase0_base = bench.lanes().base() + 14;
+  auto phase = [&](uint64_t cycle) { return static_cast<int>((cycle - phase0_base) % 9); };
+  const int grid = bench.core() + 8;
+  const int reads = grid * grid / 4 + bench.core() * 8;
 
   for (int round = 0; round < 2; ++round) {
     int post = round == 0 ? pick(bench.rng(), 2, 62) : 63;
     arm(bench, DCT_SPY_CONFIG_POST_COUNT(post) | DCT_SPY_CONFIG_TRIG_COMMIT_FAIL);
     bench.run_crossings(static_cast<uint64_t>(pick(bench.rng(), 2, 20)));
+    bench.run(static_cast<uint64_t>(pick(bench.rng(), 0, 8)));
     uint32_t orbit = bench.read(DCT_REG_ORBIT);
     bench.write(DCT_REG_COMMIT_CRC, round == 0 ? crc ^ 1u : crc);
     bench.write(DCT_REG_COMMIT_ORBIT, round == 0 ? (orbit + 20) & 0xFFFFFF : orbit);
-    bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT);
+    uint64_t start = bench.cycle();
+    ApbSeen seen = bench.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+    if (seen.slverr) bench.error("COMMIT refused");
+    uint64_t accepted = start + seen.cycles;
 
-    // poll back to back, so that the result is known to within a few cycles
-    uint64_t before = bench.model().now();
-    uint64_t first_cycle = bench.cycle();
-    uint32_t result = 0;
-    for (int i = 0; i < 20000; ++i) {
-      uint32_t status = bench.status();
-      if (!(status & DCT_CFG_STATUS_BUSY)) {
-        result = DCT_CFG_STATUS_RESULT(status);
-        break;
-      }
-      before = bench.model().now();
-      first_cycle = bench.cycle();
+    uint64_t read = accepted + 3;
+    while (phase(read) == 8) ++read;
+    for (int k = 1; k < reads; ++k) {
+      ++read;
+      while (phase(read) == 8) ++read;
     }
-    bench.model().walk_done();
-    uint64_t after = bench.model().now();
+    uint64_t shown = read + 16;
+    bench.note("COMMIT pready " + std::to_string(accepted) + ", last walk read " + std::to_string(read) +
+               ", RESULT from " + std::to_string(shown));
+
+    // CFG_STATUS reads on both sides of c, back to back, three cycles apart:
+    // access c - 1 and c + 2 in the first round, c - 3 and c in the second
     uint32_t want = round == 0 ? DCT_RESULT_MISMATCH : DCT_RESULT_PAST;
-    if (result != want) bench.error("commit result " + std::to_string(result) + ", expected " + std::to_string(want));
-    bench.model().spy_event(dct::SpySource::kCommitFail, before > 3 ? before - 3 : 0, after);
-    finish_capture(bench, post, crossing_at(bench, first_cycle - 4), crossing_at(bench, bench.cycle()) + 1, post == 63);
+    uint64_t busy_access = round == 0 ? shown - 1 : shown - 3;
+    uint32_t before = bench.apb_at(busy_access, DCT_REG_CFG_STATUS, false).rdata;
+    uint32_t after = bench.apb_at(busy_access + 3, DCT_REG_CFG_STATUS, false).rdata;
+    if (!(before & DCT_CFG_STATUS_BUSY))
+      bench.error("CFG_STATUS with access c - " + std::to_string(shown - busy_access) +
+                  ": the commit has already ended with RESULT " + std::to_string(DCT_CFG_STATUS_RESULT(before)));
+    if ((after & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(after) != want)
+      bench.error("CFG_STATUS with access c + " + std::to_string(busy_access + 3 - shown) + ": RESULT " +
+                  std::to_string(DCT_CFG_STATUS_RESULT(after)) + " busy " +
+                  std::to_string((after & DCT_CFG_STATUS_BUSY) ? 1 : 0) + ", expected RESULT " + std::to_string(want) +
+                  " and not busy");
+    bench.model().walk_done();
+    int64_t trigger = crossing_at(bench, shown);
+    finish_capture(bench, post, trigger, trigger, post == 63);
   }
   bench.run_crossings(10);
 }
@@ -722,7 +750,6 @@ void test_lock_lost(Bench& bench) {
   bench.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER);
   wait_status(bench, DCT_SPY_STATUS_FROZEN | DCT_SPY_STATUS_BUSY, DCT_SPY_STATUS_FROZEN, 9 * 80, "the freeze");
   Position position = read_position(bench);
-  bench.model().spy_resolve_trigger(position.trigger);
   std::vector<int> entries;
   for (int i = 0; i < position.filled; ++i) entries.push_back((position.oldest + i) % kEntries);
   for (int entry : entries) {

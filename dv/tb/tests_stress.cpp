@@ -1,6 +1,7 @@
 // Combined random stress of dct_top: lanes, APB, upsets and resets in one run
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cstdio>
 #include <deque>
@@ -67,6 +68,7 @@ class Stress {
   void lane_errors();
   void lane_slip();
   void lane_mask();
+  void orbit_length();
   void upset();
   void table_write();
   void table_read();
@@ -90,6 +92,8 @@ class Stress {
   uint64_t mask_ = 0;
   std::set<std::pair<int, int>> uncorrectable_;
   int commits_ = 0, swaps_ = 0, upsets_ = 0, resets_ = 0, plays_ = 0, captures_ = 0;
+  int orbit_writes_ = 0, near_targets_ = 0, walk_upsets_ = 0, ue_arms_ = 0, fail_arms_ = 0;
+  std::array<int, 8> results_{};
 };
 
 bool Stress::clean(int sram, int row) const {
@@ -159,19 +163,54 @@ void Stress::lane_mask() {
   log_.add("LANE_MASK " + hex32(static_cast<uint32_t>(mask_)));
 }
 
+// A new orbit length in mid-traffic. It counts from the first crossing n whose
+// R_n - 4 is the access cycle or later, and the lanes switch there as well.
+// Lane 0 stays at skew 0, so R_n is base + 9n + 4.
+void Stress::orbit_length() {
+  LaneDriver& driver = bench_.lanes();
+  auto length = static_cast<uint32_t>(pick(rng_, 16, 24));
+  uint64_t access = bench_.cycle() + 4 + static_cast<uint64_t>(pick(rng_, 0, 17));
+  uint64_t crossing = crossing_now();
+  while (driver.base() + 9 * crossing < access) ++crossing;
+  driver.change_orbit(crossing, length);
+  bench_.apb_at(access, DCT_REG_ORBIT_LEN, true, length);
+  ++orbit_writes_;
+  log_.add("ORBIT_LEN " + std::to_string(length) + " from crossing " + std::to_string(crossing) + " (R_n " +
+           std::to_string(static_cast<int64_t>(driver.base() + 9 * crossing + 4 - access)) + " cycles after A)");
+}
+
 // Upsets by physical bit: single, horizontally or vertically adjacent double,
 // and 3-bit clusters (a line of three across or down, or an L). Bits 255:252
 // are left alone because no code covers them. Every row touched must be clean.
 void Stress::upset() {
+  dct::DctModel& model = bench_.model();
   int table = rng_() % 3 == 0 ? 1 : 0;
   int bank = pick(rng_, 0, 1);
-  // The model does not time the reads of the checksum walk and settles the walk
-  // only when CFG_STATUS shows its end, so the shadow gets no upset while it runs.
-  if (commit_pending_ && !walk_seen_ && bank == bench_.shadow_bank()) bank = 1 - bank;
-  int position = table ? pick(rng_, 0, 1) : pick(rng_, 0, bench_.model().cal_positions() - 1);
+  int shape = pick(rng_, 0, 6);
+  // while a walk runs, the shadow gets most upsets
+  bool walking = commit_pending_ && model.commit_walking();
+  if (walking && rng_() % 4) bank = bench_.shadow_bank();
+  bool shadow = bank == bench_.shadow_bank();
+  // The model times the walk and the datapath reads but not the scrubber. A
+  // shape that may leave a row uncorrectable (3 bits) therefore goes only
+  // where a timed read finds it first: into shadow rows the running walk has
+  // still to read, or, while the MEM_UE trigger waits, into active CAL rows
+  // 3 to 7 right after a phase 8, which the datapath reads in P0 + row.
+  bool ue_watch = model.spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE);
+  bool fail_watch = model.spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL);
+  bool timed_active = false;
+  if (shape >= 4 && shadow) {
+    if (ue_watch) return;
+    // an armed commit fails in the cycle a scrub read finds the row
+    if (commit_pending_ && !model.commit_walking() && fail_watch) return;
+  }
+  if (shape >= 4 && !shadow && ue_watch) {
+    if (table == 1 || config_frozen()) return;
+    timed_active = true;
+  }
+  int position = table ? pick(rng_, 0, 1) : pick(rng_, 0, model.cal_positions() - 1);
   int sram = sram_of(table, bank, position);
   int rows = table ? core_ * 4 : 8;
-  int shape = pick(rng_, 0, 6);
   // cells as (row offset, bit offset)
   std::vector<std::pair<int, int>> cells;
   switch (shape) {
@@ -195,12 +234,29 @@ void Stress::upset() {
       cells = {{0, 0}, {0, 1}, {1, static_cast<int>(rng_() % 2)}};
       break;
   }
-  int row = pick(rng_, 0, rows - 3);
+  int row = timed_active ? pick(rng_, 3, 5) : pick(rng_, 0, rows - 3);
+  // a few tries for rows that the walk has still to read
+  for (int tries = 0; walking && shadow && tries < 4 && !model.walk_will_read(sram, row); ++tries)
+    row = pick(rng_, 0, rows - 3);
   int bit = pick(rng_, 0, 249);
   std::set<int> touched;
   for (const auto& cell : cells) touched.insert(row + cell.first);
   for (int r : touched) {
     if (!clean(sram, r)) return;
+  }
+  bool walk_rows = walking && shadow;
+  for (int r : touched) walk_rows = walk_rows && model.walk_will_read(sram, r);
+  if (shape >= 4 && walking && shadow && !walk_rows) return;
+  if (timed_active) {
+    // phase 0 of crossing n is R_n + 10, and lane 0 sets R_n at base + 9n + 4
+    uint64_t base = bench_.lanes().base() + 14;
+    uint64_t at = bench_.cycle() + 1;
+    at += (9 - (at - base) % 9) % 9;
+    bench_.run(at + 1 - bench_.cycle());
+    if (bank != model.active_bank() || !model.spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE)) return;
+    for (int r : touched) {
+      if (!clean(sram, r)) return;
+    }
   }
   // an uncorrectable row in the active bank stays until a swap makes it the
   // shadow, so they are kept rare
@@ -221,6 +277,11 @@ void Stress::upset() {
     }
   }
   ++upsets_;
+  if (walking && shadow) {
+    ++walk_upsets_;
+    text += walk_rows ? " (walk still to read it)" : " (walk has read it)";
+  }
+  if (timed_active) text += " (after phase 8)";
   log_.add(text);
 }
 
@@ -262,14 +323,17 @@ void Stress::commit() {
   }
   bool ue = false;
   uint32_t crc = bench_.model().walk_crc(shadow, ue);
+  // A scrub read may find an uncorrectable shadow row before the walk does, in
+  // a cycle the model does not know, so such a shadow waits for its clear.
+  // Rows made uncorrectable while the walk runs give the UE results.
+  if (ue) return;
   bool wrong = rng_() % 8 == 0;
   if (wrong) crc ^= 1u << pick(rng_, 0, 31);
   uint32_t orbit = bench_.read(DCT_REG_ORBIT);
-  // With no other table traffic the walk takes about 17 crossings, a little
-  // over one orbit of 16. The model learns of its end only from CFG_STATUS, so
-  // a target is either the current orbit (always past at the end of the walk)
-  // or at least three orbits ahead, never one the walk could end next to.
-  int ahead = rng_() % 10 == 0 ? 0 : pick(rng_, 3, 12);
+  // At CORE 8 the walk takes about 18 crossings, about one orbit, so a target
+  // one or two orbits ahead may arm or end in PAST by the check cycle.
+  int choice = pick(rng_, 0, 9);
+  int ahead = choice == 0 ? 0 : choice <= 4 ? pick(rng_, 1, 2) : pick(rng_, 3, 12);
   bench_.write(DCT_REG_COMMIT_CRC, crc);
   bench_.write(DCT_REG_COMMIT_ORBIT, (orbit + static_cast<uint32_t>(ahead)) & 0xFFFFFF);
   ApbSeen seen = bench_.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
@@ -280,16 +344,7 @@ void Stress::commit() {
   walk_seen_ = false;
   commit_shadow_ = shadow;
   ++commits_;
-
-  // The model arms the commit only when the testbench reports the end of the
-  // walk, so CFG_STATUS is polled closely until then, well before any target.
-  bench_.run_until(
-      [&] {
-        poll();
-        if (!walk_seen_) bench_.run(static_cast<uint64_t>(pick(rng_, 0, 6)));
-        return walk_seen_ || !commit_pending_;
-      },
-      9 * 200, "the end of the checksum walk");
+  if (ahead == 1 || ahead == 2) ++near_targets_;
 }
 
 void Stress::rollback() {
@@ -299,10 +354,12 @@ void Stress::rollback() {
   if (!seen.slverr) rollback_pending_ = true;
 }
 
-// Spy: arm with lane triggers, trigger, stop, play stored crossings, and read
-// the ring window while idle. The uncorrectable-row and failed-commit trigger
-// sources stay off, because the model needs their event cycles reported
-// from outside and cannot time them here.
+// Spy: arm with every trigger source, trigger, stop, play stored crossings,
+// and read the ring window while idle. The MEM_UE source is armed only with no
+// uncorrectable row left, so that its first event comes from a read the model
+// times (see upset()). The commit-fail source is armed with no commit pending
+// or while the walk runs, because an armed commit may already be bound to
+// fail in a cycle the model does not know.
 void Stress::spy() {
   uint32_t status = bench_.read(DCT_REG_SPY_STATUS);
   bool armed = status & DCT_SPY_STATUS_ARMED;
@@ -331,6 +388,14 @@ void Stress::spy() {
       uint32_t config = DCT_SPY_CONFIG_POST_COUNT(pick(rng_, 0, 63));
       if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_ERROR;
       if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_LOST;
+      if (uncorrectable_.empty() && rng_() % 3 == 0) {
+        config |= DCT_SPY_CONFIG_TRIG_MEM_UE;
+        ++ue_arms_;
+      }
+      if ((!commit_pending_ || bench_.model().commit_walking()) && rng_() % 3 == 0) {
+        config |= DCT_SPY_CONFIG_TRIG_COMMIT_FAIL;
+        ++fail_arms_;
+      }
       bench_.write(DCT_REG_SPY_CONFIG, config);
       bench_.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM);
       log_.add("spy ARM, SPY_CONFIG " + hex32(config));
@@ -410,6 +475,7 @@ void Stress::poll() {
   if (commit_pending_ && bench_.model().commit_uncertain()) bench_.model().resolve_commit(swapped);
   uint32_t result = DCT_CFG_STATUS_RESULT(status);
   if (commit_pending_ && result == DCT_RESULT_OK) ++swaps_;
+  if (commit_pending_) ++results_[result & 7u];
   log_.add(std::string(commit_pending_ ? "commit" : "rollback") + " ended with RESULT " + std::to_string(result));
   commit_pending_ = rollback_pending_ = false;
 }
@@ -443,11 +509,16 @@ void Stress::clean_uncorrectable() {
 // from every BC0 header, because the cycle in which the design starts to look
 // for BC0 after the clear is not yet specified exactly.
 void Stress::mid_traffic_reset() {
+  LaneDriver& driver = bench_.lanes();
   bench_.assert_reset();
   bench_.run(static_cast<uint64_t>(pick(rng_, 1, 30)));
-  const uint64_t orbit_cycles = 9 * kOrbit;
-  while ((bench_.cycle() + 75 - bench_.lanes().base()) % orbit_cycles != orbit_cycles / 2) bench_.step();
-  bench_.release_reset_with_access(DCT_REG_ORBIT_LEN, true, kOrbit);
+  auto middle = [&] {
+    uint64_t offset = bench_.cycle() + 75 - driver.base();
+    return offset % 9 == 0 && driver.bcn(offset / 9) == driver.orbit_len_at(offset / 9) / 2;
+  };
+  while (!middle()) bench_.step();
+  // the lanes keep their latest orbit length, so the block gets it again
+  bench_.release_reset_with_access(DCT_REG_ORBIT_LEN, true, driver.orbit_len());
   log_.add("reset, ORBIT_LEN written in the first cycle after it");
   commit_pending_ = rollback_pending_ = false;
   uncorrectable_.clear();
@@ -469,6 +540,8 @@ void Stress::run(int rounds, int resets) {
     for (int at : reset_rounds) {
       if (at == round) mid_traffic_reset();
     }
+    // a walk gets an upset in about every third round it spans
+    if (commit_pending_ && bench_.model().commit_walking() && rng_() % 3 == 0) upset();
     int action = pick(rng_, 0, 99);
     if (action < 16) {
       lane_errors();
@@ -488,6 +561,8 @@ void Stress::run(int rounds, int resets) {
       rollback();
     } else if (action < 82) {
       spy();
+    } else if (action < 84) {
+      orbit_length();
     } else {
       monitor();
     }
@@ -508,11 +583,18 @@ void Stress::run(int rounds, int resets) {
       9 * 400, "the last commit");
   bench_.run_crossings(12);
   log_.check();
-  std::printf("stress: %d rounds, %d commits (%d swapped), %d upsets, %d resets, %d captures, %d playbacks\n", rounds,
-              commits_, swaps_, upsets_, resets_, captures_, plays_);
+  std::printf("stress: %d rounds, %d commits (%d swapped, %d one or two orbits ahead), %d upsets (%d in the shadow "
+              "while its walk ran), %d resets, %d captures (%d with MEM_UE, %d with COMMIT_FAIL), %d playbacks, %d "
+              "ORBIT_LEN writes\n",
+              rounds, commits_, swaps_, near_targets_, upsets_, walk_upsets_, resets_, captures_, ue_arms_, fail_arms_,
+              plays_, orbit_writes_);
+  std::printf("stress: commit results OK %d, MISMATCH %d, UE %d, PAST %d\n", results_[DCT_RESULT_OK],
+              results_[DCT_RESULT_MISMATCH], results_[DCT_RESULT_UE], results_[DCT_RESULT_PAST]);
   if (bench_.frames_compared() == 0) bench_.error("no output frame was compared");
-  if (swaps_ == 0 || commits_ == swaps_ || upsets_ == 0 || resets_ != resets || captures_ == 0 || plays_ == 0)
-    bench_.error("the run missed a kind of stimulus: a swap, a failed commit, an upset, a reset, a capture or a playback");
+  if (swaps_ == 0 || commits_ == swaps_ || upsets_ == 0 || resets_ != resets || captures_ == 0 || plays_ == 0 ||
+      orbit_writes_ == 0 || near_targets_ == 0)
+    bench_.error("the run missed a kind of stimulus: a swap, a failed commit, an upset, a reset, a capture, a playback, "
+                 "an ORBIT_LEN write or a target one or two orbits ahead");
 }
 
 void test_stress(Bench& bench) {

@@ -11,6 +11,22 @@
 
 namespace tb {
 
+// Every corrected datapath and scrub read is written back or dropped once
+// nothing is pending
+uint64_t check_identity(Bench& bench, const std::string& what) {
+  uint64_t corrected = 0;
+  for (int table = 0; table < 2; ++table)
+    for (int bank = 0; bank < 2; ++bank)
+      for (int kind = 0; kind < 2; ++kind)
+        corrected += bench.read(static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(table, bank, kind)));
+  uint64_t done = bench.read(DCT_REG_MON_WB_DONE);
+  uint64_t dropped = bench.read(DCT_REG_MON_WB_DROPPED);
+  if (done + dropped != corrected)
+    bench.error("WB_DONE " + std::to_string(done) + " + WB_DROPPED " + std::to_string(dropped) +
+                " differ from the corrected datapath and scrub reads " + std::to_string(corrected) + " " + what);
+  return dropped;
+}
+
 namespace {
 
 std::string where(int sram, int row) { return "SRAM " + std::to_string(sram) + " row " + std::to_string(row); }
@@ -41,21 +57,6 @@ bool run_to_repair(Bench& bench, int table, int bank, uint64_t crossings) {
   }
   bench.error("rows still wait for write-back after " + std::to_string(crossings) + " crossings");
   return false;
-}
-
-// Every corrected datapath and scrub read is written back or dropped once
-// nothing is pending
-void check_identity(Bench& bench, const std::string& what) {
-  uint64_t corrected = 0;
-  for (int table = 0; table < 2; ++table)
-    for (int bank = 0; bank < 2; ++bank)
-      for (int kind = 0; kind < 2; ++kind)
-        corrected += bench.read(static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(table, bank, kind)));
-  uint64_t done = bench.read(DCT_REG_MON_WB_DONE);
-  uint64_t dropped = bench.read(DCT_REG_MON_WB_DROPPED);
-  if (done + dropped != corrected)
-    bench.error("WB_DONE " + std::to_string(done) + " + WB_DROPPED " + std::to_string(dropped) +
-                " differ from the corrected datapath and scrub reads " + std::to_string(corrected) + " " + what);
 }
 
 // Two rows of one CAL position: the first correction fills the register, the
