@@ -37,16 +37,62 @@ def write_manifest(args):
     return 0
 
 
+KINDS = ("file", "ifndef-synthesis", "function", "return-arm", "arm")
+
+
 def read_exclusions(path):
     rules = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.startswith("#"):
             continue
         fields = raw.split("\t")
-        if len(fields) != 3 or fields[0] not in ("file", "ifndef-synthesis") or not fields[2].strip():
-            raise ValueError(f"{path}:{number}: expected 'file|ifndef-synthesis<TAB>pattern<TAB>reason'")
-        rules.append({"kind": fields[0], "pattern": fields[1], "reason": fields[2].strip(), "points": 0})
+        if len(fields) != 3 or fields[0] not in KINDS or not fields[2].strip():
+            raise ValueError(f"{path}:{number}: expected 'kind<TAB>pattern<TAB>reason', kind one of {', '.join(KINDS)}")
+        rule = {"kind": fields[0], "pattern": fields[1], "reason": fields[2].strip(), "points": 0, "functions": ()}
+        if fields[0] in ("function", "return-arm"):
+            pattern, _, names = fields[1].partition(":")
+            if not names:
+                raise ValueError(f"{path}:{number}: expected 'file pattern:function[,function]'")
+            rule["pattern"] = pattern
+            rule["functions"] = tuple(name.strip() for name in names.split(","))
+            rule["found"] = set()
+        elif fields[0] == "arm":
+            pattern, _, rest = fields[1].partition(":")
+            text, _, arm = rest.rpartition(":")
+            if not text or not arm:
+                raise ValueError(f"{path}:{number}: expected 'file pattern:statement text:arm'")
+            rule["pattern"] = pattern
+            rule["functions"] = (text.strip(),)
+            rule["arm"] = arm.strip()
+            rule["found"] = set()
+        rules.append(rule)
     return rules
+
+
+def function_lines(path, names):
+    """Lines of each named function of a source file, from its header to endfunction."""
+    lines = {}
+    current = None
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        match = re.match(r"\s*function\b.*?(\w+)\s*\(", text)
+        if current is None and match and match.group(1) in names:
+            current = match.group(1)
+            lines[current] = set()
+        if current is not None:
+            lines[current].add(number)
+            if re.match(r"\s*endfunction\b", text):
+                current = None
+    return lines
+
+
+def ends_in_return(path, statements):
+    """True when the last line of an arm's statement range is a return statement."""
+    last = re.findall(r"(\d+)(?:-(\d+))?$", statements)
+    if not last:
+        return False
+    line = int(last[0][1] or last[0][0])
+    text = Path(path).read_text().splitlines()
+    return 0 < line <= len(text) and re.match(r"\s*return\b", text[line - 1]) is not None
 
 
 def simulation_only_lines(path):
@@ -125,7 +171,10 @@ def report(args):
     places = defaultdict(int)
     covers = defaultdict(int)
     sim_only = {}
+    bodies = {}
+    texts = {}
     excluded_places = set()
+    excluded_counts = defaultdict(int)
     for attributes, count in points:
         source = attributes["f"]
         if attributes["t"] == "user":
@@ -134,23 +183,43 @@ def report(args):
             covers[(source, int(attributes["l"]), name)] += count
             continue
         excluded = None
+        line = int(attributes["l"])
         for rule in rules:
             if not fnmatch.fnmatch(source, rule["pattern"]):
                 continue
             if rule["kind"] == "file":
                 excluded = rule
-            else:
+            elif rule["kind"] == "ifndef-synthesis":
                 if source not in sim_only:
                     sim_only[source] = simulation_only_lines(source) if Path(source).is_file() else set()
-                if int(attributes["l"]) in sim_only[source]:
+                if line in sim_only[source]:
                     excluded = rule
+            elif rule["kind"] == "arm" and Path(source).is_file():
+                if source not in texts:
+                    texts[source] = [text.strip() for text in Path(source).read_text().splitlines()]
+                statement = rule["functions"][0]
+                if statement in texts[source]:
+                    rule["found"].add(statement)
+                if 0 < line <= len(texts[source]) and texts[source][line - 1] == statement \
+                        and attributes.get("o") == rule["arm"]:
+                    excluded = rule
+            elif Path(source).is_file():
+                if (source, rule["functions"]) not in bodies:
+                    bodies[(source, rule["functions"])] = function_lines(source, rule["functions"])
+                for name, body in bodies[(source, rule["functions"])].items():
+                    rule["found"].add(name)
+                    if line in body and (rule["kind"] == "function" or (
+                            attributes.get("o") != "block" and ends_in_return(source, attributes.get("S", "")))):
+                        excluded = rule
             if excluded:
                 break
-        key = (source, int(attributes["l"]), attributes.get("n", ""), attributes["t"], attributes.get("o", ""))
+        key = (source, line, attributes.get("n", ""), attributes["t"], attributes.get("o", ""))
         if excluded:
             if key not in excluded_places:
                 excluded_places.add(key)
                 excluded["points"] += 1
+            if excluded["functions"]:
+                excluded_counts[(id(excluded), key)] += count
             continue
         places[key] += count
 
@@ -185,7 +254,19 @@ def report(args):
           f"together {both:.1f}% of {line_total + branch_total} points, target {TARGET:.0f}% "
           f"({len(data)} data files)")
     for rule in rules:
-        print(f"excluded {rule['points']:5} points  {rule['kind']} {rule['pattern']}: {rule['reason']}")
+        pattern = rule["pattern"] + (":" + ",".join(rule["functions"]) if rule["functions"] else "")
+        if rule["kind"] == "arm":
+            pattern += ":" + rule["arm"]
+        print(f"excluded {rule['points']:5} points  {rule['kind']} {pattern}: {rule['reason']}")
+        # A function exclusion must still name real code, and its points must
+        # still be dead, or the reason no longer holds
+        if rule["functions"]:
+            missing = sorted(set(rule["functions"]) - rule["found"])
+            if missing:
+                failures.append(f"exclusion {pattern} names code that has no points: {', '.join(missing)}")
+            hit = sum(1 for (rule_id, _key), count in excluded_counts.items() if rule_id == id(rule) and count)
+            if hit:
+                failures.append(f"exclusion {pattern} drops {hit} points that were hit, so its reason no longer holds")
 
     missed = 0
     for (source, line, name), count in sorted(covers.items()):
