@@ -39,3 +39,10 @@ export MACRO_PLACE_HALO = 2 2
 
 # Units kept as black boxes, for the top level of the netlist test only
 export SYNTH_BLACKBOXES = $(DCT_BLACKBOXES)
+
+# A unit with more ports than its die has room for gets a larger die, pins
+# on M4 to M7 and coarser placement bins
+export PRE_FLOORPLAN_TCL = $(DCT_ROOT)/syn/pnr/die_size.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(DCT_ROOT)/syn/pnr/die_size.tcl
+export PRE_IO_PLACEMENT_TCL = $(DCT_ROOT)/syn/pnr/die_size.tcl
+export PRE_GLOBAL_PLACE_TCL = $(DCT_ROOT)/syn/pnr/die_size.tcl
