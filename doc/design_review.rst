@@ -3,9 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each finding below came with a
-concrete failing case. A second review of the revised plan added the last five
-rows. The "Covered by" column names the test or run that shows the case, and
-says where that test does not exist yet.
+concrete failing case. A second review of the revised plan added the five
+rows before the last. The last row did not come from a review. It was found
+in the design while the walk timing rules of the interface specification were
+written, and the protocol model reproduced it afterwards. The "Covered by"
+column names the test or run that shows the case.
 
 .. list-table::
    :header-rows: 1
@@ -65,13 +67,19 @@ says where that test does not exist yet.
      - medium
      - Playback starts at the crossing whose BCN equals the stored BCN of the
        first played entry.
-     - not built yet (the spy is future work)
+     - ``top_spy_review_case`` (a ring captured at BCN 24 to 87 and played
+       150 crossings later waits for the stored BCN, and every played frame
+       passes the link checks and matches the captured one) and
+       ``top_spy_replay`` (played frames equal the captured ones at the same
+       BCN)
    * - Even CORE 8 is far past 40,000 cells, so a whole-block layout does not
        fit the flow.
      - high
      - Layout runs unit by unit at CORE 8 from one config and SDC, with
        dct_mem as its slices. make synth times the full design.
-     - ``make synth`` (figures in the README); ``make pnr`` is not built yet
+     - ``make synth`` and ``make pnr`` (figures in the README, section
+       Layout at the reduced size). ``make pnr`` has not yet passed on every
+       layout unit.
    * - Software reading back the active JET table takes every phase 8, so no
        write-back or scrub runs and upsets pile up.
      - medium
@@ -132,3 +140,14 @@ says where that test does not exist yet.
        ``2^23 - 1``. ORBIT_PRESET lets a test start near the wrap.
      - ``top_orbit_wrap`` (orbit preset near the wrap, a missed target fails
        with PAST, a target across the wrap swaps)
+   * - A commit is cancelled, or cut by a resync, while its checksum walk
+       still has rows to read, and a ROLLBACK follows at once. The rollback
+       swaps at the next BC0 and makes the walked bank active, so the walk
+       can never read its last rows and keeps the table port. Every later
+       table transfer then hangs.
+     - high
+     - ROLLBACK returns SLVERR while a checksum walk holds the table port,
+       which the walk of an ended commit keeps up to its last row.
+     - ``top_rollback_walk`` (CANCEL), ``top_rollback_walk_resync``
+       (resync), and the protocol model (``make model``), which finds the
+       hang with the old rule

@@ -64,9 +64,14 @@ still holds its random initial value. A test fails when any compare fails, when 
 missing, when a frame arrives that the model does not expect, or when it
 compared no frame at all.
 
-The specification leaves open how many cycles after word 8 phase 0 falls.
-The testbench measures it once per run from the BCN register in a first lock
-and gives it to the model before the test proper starts.
+The interface specification places phase 0 of crossing n in cycle
+``A_n + 2`` (Latency) and holds phase 8 at lock until such a cycle (Link
+ingest, Lock). The model, however, places its phase counter by the cycle in
+which a BCN read first completes with the new BCN, so that a register read at
+``pready`` shows the state of its access cycle. The testbench measures that
+distance from word 8 once per run from the BCN register in a first lock and
+gives it to the model before the test proper starts (see the reference
+model's README, Frames).
 
 Bulk table rows are written into the shadow SRAMs through the test access
 port, encoded by the model, to keep the runs short. Every test also writes a
@@ -85,11 +90,10 @@ and output headers. A monitor read is then predicted for the value of cycle
 ``t + 1``, a MON_CLEAR or W1C cuts at ``t - 1``, and the testbench compares
 ``irq`` with the model in every cycle.
 
-Two times are left open by the specification, and there the model gives a
+One time is left open by the specification, and there the model gives a
 range instead of a value: which phase 8 the scrubber uses for a given row (it
 knows only that each row of a position is read once in ``2 * rows`` scrub
-reads, and the ``4 * 2 * rows`` bound), and the cycle in which CFG_STATUS
-shows a result. A counter read is accepted
+reads, and the ``4 * 2 * rows`` bound). A counter read is accepted
 inside the range, and a status bit or ``irq`` that may or may not be set is
 not compared in that cycle. The tests are built so that the counts they
 assert are fixed anyway. For example, a row read by the scrubber is read
@@ -109,33 +113,48 @@ find such a row more than once, because its first scrub correction can be
 dropped while the other row is pending, so the model no longer caps those
 scrub finds at one.
 
-Two more times are open to the model and are handled the same way. While a
-checksum walk runs, its end is known only once CFG_STATUS shows it, so the
-RESULT counters of MISMATCH, UE and PAST and COMMIT_FAILED may already
-count until then. The spy's strobes to the monitor (TRIGGERED, FROZEN and
-the two playback ends) are placed from three cycles before to one cycle
-after the cycle in which SPY_STATUS shows the change, because the
-specification gives the latter but not the strobe's own cycle.
+The checksum walk is timed by the model from the rules of the interface
+specification (`Walk timing`): the grant after the COMMIT write or the end of
+the drain, one read in every cycle of phases 0 to 7 with the row as the SRAM
+holds it at that edge, the event cycle of each read, the check in cycle Q with
+the orbit of that cycle, and the result from ``Q + 1``. CFG_STATUS, WALK_CRC,
+the MEM_CORR and MEM_UE counts of the walk, the result counters and the
+commit-fail spy trigger are therefore compared exactly. When CFG_STATUS
+shows the end of a walk before the model's check, the test fails. The spy's
+strobes to the monitor (TRIGGERED, FROZEN and the two playback ends) are
+placed from three cycles before to one cycle after the cycle in which
+SPY_STATUS shows the change, because the specification gives the latter but
+not the strobe's own cycle.
+
+The scrubber's schedule stays unknown to the model, so a stimulus whose
+outcome depends on which read finds an uncorrectable row first is kept out of
+the checks that depend on it. An armed commit that meets an uncorrectable
+shadow row is still followed with both outcomes until CFG_STATUS settles it.
+The model fails the test when an uncorrectable datapath read that it cannot
+time meets an armed MEM_UE trigger, or when a commit fails at an unknown
+cycle with the commit-fail trigger armed.
 
 ``top_stress`` keeps its stimulus inside what the model can follow, and
 each limit is written in the test. A LANE_MASK write is placed in the middle
 of a crossing, because a write near phase 8 may apply to either crossing.
 Playback uses only entries of the last capture, because other entries hold
-undefined data. No shadow row gets an upset while a checksum walk runs, the
-testbench polls CFG_STATUS closely until the walk ends, and commit targets
-are the current orbit or at least three orbits ahead, because the model
-settles the walk only when the testbench reports its end. The
-uncorrectable-row and failed-commit spy triggers stay off, because their
-event cycles must be reported to the model from outside. Resets are
-released so that the post-reset clear ends in mid-orbit, and ORBIT_LEN is
-written only right after a reset, because the first cycle of BC0 search
-after the clear and the cycle in which a new ORBIT_LEN applies are still
-being settled.
+undefined data. A 3-bit upset, which may leave a row uncorrectable, goes into
+the shadow while a walk runs only into rows the walk has still to read, so
+the walk is the first to find it, and a commit waits while its shadow already
+holds an uncorrectable row. While a capture waits for a MEM_UE trigger, 3-bit
+upsets go only into active CAL rows 3 to 7, in the cycle after a phase 8, so
+that the datapath read of that crossing finds them first. The MEM_UE source
+is armed only when no uncorrectable row is left, and the commit-fail source
+only with no commit pending or while its walk runs. Resets are released so
+that the post-reset clear ends in mid-orbit, because the first cycle of BC0
+search after the clear is still being settled. ORBIT_LEN is written in
+mid-traffic with a random access cycle, and the lanes switch to the new length
+on the crossing the link timing rule gives.
 
-The monitor tests were run at CORE 8 (every test, several seeds each) and in
-the full build (every test once, with the seeds of ``dv/tests.list``), all
-passing. They were not run in the build without e/gamma and spy, whose
-testbench was not rebuilt with the monitor.
+The monitor tests run on the full, lite and CORE 8 builds with the seeds of
+``dv/tests.list`` (``mon_irq``, ``mon_commit``, ``mon_slverr``, ``mon_reset``,
+``mon_scrub`` and ``mon_writeback`` not at CORE 8), and every one of them
+passed in the last clean-clone run (see Status_).
 
 Saturation and the clear that meets an increment of a saturated counter are
 not reached at the top level (a 16-bit lane field needs 65,535 bad frames of
@@ -445,6 +464,20 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        COMMIT (all SLVERR), frames after the BC0 with the previous epoch
      - write after ROLLBACK
      - CORE 8
+   * - ``top_rollback_walk``
+     - three commits cancelled once their walk runs, then ROLLBACKs with
+       access cycles from just after the CANCEL up to ``I_L + 5`` (SLVERR,
+       counted, COMMIT_FAILED and RESULT untouched) and in one round a table
+       read that waits for the walk, then a ROLLBACK from ``I_L + 6`` that
+       swaps at the next BCN 0 crossing, with table reads, a shadow write and
+       a commit afterwards
+     - rollback while the walk of a failed commit runs
+     - CORE 8
+   * - ``top_rollback_walk_resync``
+     - as ``top_rollback_walk``, with two commits cut by a resync and the
+       ROLLBACKs issued after the relock
+     - rollback while the walk of a failed commit runs
+     - CORE 8
    * - ``top_drain``
      - Jets in every slot, commit, reads of the old bank's JET rows during the
        drain and a second COMMIT at once, three rounds
@@ -487,7 +520,7 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
    * - ``top_commit_scrub_ue``
      - An uncorrectable shadow row appears from 80 crossings before the target
        BC0 to 1 crossing after it, on both sides of the decision point
-     - commit meets an uncorrectable shadow row
+     - none
      - CORE 8
    * - ``top_drain_lane_loss``
      - A swap, then three bad frames in a row on one lane from the third
@@ -613,14 +646,17 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        physical bit in both tables and banks (single, adjacent double across
        and down, 3-bit lines and L shapes, so some rows turn uncorrectable and
        are cleared once they reach the shadow); table writes and reads of
-       both tables and banks; commits at random orbits with right and wrong
-       checksums and past targets; rollbacks; spy ARM with lane triggers,
-       TRIGGER, STOP, playback of captured entries on random lanes and ring
-       window reads; W1C, ENABLE and MON_CLEAR writes and a monitor read
-       every round; and two resets in mid-traffic, each with an APB write in
-       the first cycle after it. Every frame, every APB response and ``irq``
-       are compared with the model, and latency is counted by the testbench.
-       The test prints the last 24 actions before an error
+       both tables and banks, including upsets in the shadow while its
+       checksum walk runs; commits at random orbits, one and two orbits
+       ahead (which arm or end in PAST by the walk's check cycle) and past
+       targets, with right and wrong checksums; rollbacks; spy ARM with lane,
+       MEM_UE and commit-fail triggers, TRIGGER, STOP, playback of captured
+       entries on random lanes and ring window reads; W1C, ENABLE and
+       MON_CLEAR writes and a monitor read every round; ORBIT_LEN writes of
+       16 to 24 in mid-traffic; and two resets in mid-traffic, each with an
+       APB write in the first cycle after it. Every frame, every APB response
+       and ``irq`` are compared with the model, and latency is counted by the
+       testbench. The test prints the last 24 actions before an error
      - none
      - CORE 8
    * - ``top_spy_stop_last``
@@ -637,6 +673,16 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        loss in its LOST field in every case
      - none
      - CORE 8
+   * - ``top_spy_ring_words``
+     - A register-trigger capture with 1 to 15 post-trigger crossings, then
+       words 0 to 8 of the trigger entry and the newest entry of both rings
+       through the window. Input words must equal the lane frames built again
+       from the entry's tag, and output words the last frame with that BCN
+       seen at the port before the freeze. Each ring row holds three words,
+       so the reads take every row select of dct_spy_ring, whose group 0 and
+       1 arms Verilator cannot count (see Cover points)
+     - none
+     - CORE 8
    * - ``numpy_window``
      - Jet window sums against NumPy float64, four pile-up settings
      - none
@@ -645,6 +691,86 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
      - ET, HT, MET and MHT against NumPy double precision
      - ring of 80 rows
      - full
+
+Unit tests
+----------
+
+The hardest units also have a testbench of their own under ``dv/unit``. Each
+one runs the unit alone in Verilator and compares it with a reference written
+from the specification, or, for the checks named below, with Python packages.
+Each entry is one line of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Entry
+     - What it checks
+     - Against
+   * - ``sram_random_fill``, ``sram_zero_fill``
+     - Port timing, read data held until the next read, and the test access
+       port (registry, flip, peek and poke) of the behavioral SRAM model, then
+       random traffic on a wide and a narrow SRAM. The second entry starts
+       from the all-zero fill (``+dct_sram_zero``) instead of random contents
+     - a C++ model of each SRAM's rows and read register
+   * - ``codec``
+     - Encoder, decoder and narrow-write update of the table row code with
+       clean rows, single, adjacent double, symbol and two-symbol errors and
+       3-bit clusters
+     - the C++ codec model
+   * - ``codec_python``
+     - The same vectors on another seed, dumped and checked again
+     - reedsolo and galois (``dv/py/codec_check.py``)
+   * - ``jet_core16``, ``jet_core16_cal3``, ``jet_core8``
+     - dct_jet fed with calibrated rows over 2,000, 1,000 and 1,500 crossings,
+       with random JET tables and uncorrectable JET rows; ``jet_core16_cal3``
+       moves the row stream to a calibration latency of 3 cycles instead of 6,
+       and ``jet_core8`` runs the CORE 8 build
+     - the C++ jet model
+   * - ``jet_window_numpy``
+     - The 9 x 9 sums and the four pile-up strips of 300 crossings
+     - NumPy sliding-window sums (``dv/py/jet_window_check.py``)
+   * - ``egm_core16``
+     - dct_egm over 400 crossings at CORE 16
+     - a SystemVerilog reference that evaluates every core tower with its
+       whole window, not with the row store and column sums of the design
+   * - ``lnk_core16``, ``lnk_core8``
+     - dct_lnk with skews 0 to 4, lock windows and ties, late and dead lanes,
+       FORCE_LOCK and masking, every frame check alone, three bad frames and
+       relock, slips, resync and the orbit wrap; every processed crossing's
+       phase 0, sideband, towers, lane-bad map and error report
+     - a C++ model of the lock, tap and frame check rules
+   * - ``mem_core16``, ``mem_core8``
+     - dct_mem after reset with a request in the first cycle, read-modify-write,
+       in-line correction, the scrub bound, uncorrectable rows, bank clear,
+       the checksum walk, stale corrections, stuck cells, reads of a bank in
+       use with upsets, reset in mid-traffic and random traffic
+     - a C++ model of the table contents and the row code
+   * - ``mem_read_across_swap_core16``, ``mem_cancel_recommit_core16``,
+       ``mem_writeback_after_rmw_core16``, ``mem_protocol_core8``
+     - The three counterexamples of the protocol model (see the protocol
+       model document, Counterexamples and tests), at CORE 16 one entry each
+       and at CORE 8 in one entry
+     - as above
+   * - ``mem_upsets_core8``
+     - The 3-bit upset campaign (see `Upset campaign through the table
+       memory`_)
+     - as above
+   * - ``cordic_random``
+     - dct_cordic over 200,000 MET, MHT and raw vectors
+     - a bit-exact C++ model of the CORDIC steps, and double precision for
+       1% or 2 LSB and one of 144 bins
+   * - ``cordic_numpy``
+     - 100,000 vectors dumped on another seed
+     - NumPy double precision (``dv/py/cordic_check.py``)
+   * - ``mon_unit``, ``mon_unit_s2``
+     - see `Monitor unit test`_
+     - a cycle model of the monitor
+
+``top_netlist`` is not in ``dv/tests.list``. ``make netlist-test`` runs it on
+the CORE 8 testbench to record the trace that the synthesized netlist is
+replayed against. It configures a few table rows over APB and commits them,
+and every frame is compared with the model.
 
 Monitor unit test
 -----------------
@@ -702,6 +828,75 @@ follows dct_lnk_timing (phase 8 may hold, BCN and orbit of each issued
 crossing are free). The units after dct_cal take their parameters and JET
 bank from that tag, which the proof does not include.
 
+Codec proofs
+------------
+
+``make formal-codec`` runs SymbiYosys on the harness in ``dv/formal/codec``.
+The decoder is proved on an 8-slot row (5 data and 3 check symbols, 74 bits),
+and the encoder and the narrow write on the 28-slot, 256-bit row of the table
+memory. The decoder's row is any codeword, stated through its syndromes, plus
+one error of the task's shape.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 12 24
+
+   * - Task
+     - Property
+     - Row
+     - Engine and depth
+   * - ``single``, ``double``
+     - Any single bit and any two adjacent bits of the row are corrected,
+       with the right data, row and tag after two cycles
+     - 8 slots
+     - smtbmc (Bitwuzla), k-induction at depth 4
+   * - ``symbol``
+     - Any error inside one symbol, with or without one single-bit error, is
+       corrected
+     - 8 slots
+     - as above
+   * - ``two_symbols``
+     - Errors in two symbols are flagged uncorrectable
+     - 8 slots
+     - as above
+   * - ``reach``
+     - Each of the four error kinds reaches the output (cover)
+     - 8 slots
+     - smtbmc, depth 5
+   * - ``encode``
+     - The encoder's row has zero syndromes, a zero Hamming syndrome and
+       overall parity, zero pad bits, and carries its data
+     - 28 slots
+     - ABC ``collapse`` and pdr, without a bound
+   * - ``update``
+     - dct_rs_update applied to the encoding of any data, with any new data
+       and strobes, gives exactly the encoding of the merged data
+     - 28 slots
+     - as above
+
+The encoder and the narrow write are XOR networks with no state. Under smtbmc
+the encoder took 76 s at 5 slots, and the narrow write at 8 slots did not
+finish in 15 minutes while the decoder's row constraints were in its model.
+Their tasks now leave those constraints out, and ABC turns each model into
+BDDs, which stay small for linear functions. The assertion then reduces to
+the constant 0 and pdr proves it in frame 0. Because the checked logic has no
+state, that covers every input without a bound. As a one-off check, a dropped
+check-symbol term and a dropped bit of the overall parity in the encoder, and
+an extra term in the update's output, were each put into a scratch copy of
+the RTL, and each made its task fail. These faults are not part of ``make
+mutants`` and cannot be repeated from the repository.
+
+The same properties run in simulation as bound checkers. ``dct_rs_dec_chk``
+sits on every decoder. ``dct_rs_update_chk`` is bound into dct_mem_maint,
+because the narrow write and its delta encoder have no clock of their own,
+and samples them on the engine's clock, so it runs in the memory unit tests
+and every top-level test. It requires that a codeword stays a codeword after
+a narrow write and that its data are the old data with the strobed bytes
+replaced, and it checks the delta encoder as a narrow write of every byte
+over the all-zero row. The checker computes syndromes and data itself. The
+codec unit test, whose updates and encodes are not clocked, compares them
+with its C++ model instead.
+
 Spy and playback
 ----------------
 
@@ -713,9 +908,9 @@ the word the lane driver put on that lane (at the lane's skew) for that
 crossing and word, and each output word with the frame the output monitor saw
 80 cycles after the crossing's word 0 reached the alignment point. The trigger
 crossing is found from the testbench's own timing (the cycle of the TRIGGER
-write, the crossing after an injected bad frame, or the window around an
-upset or a failed commit), and the newest entry must be the trigger entry plus
-the post-trigger count.
+write, the crossing after an injected bad frame, the datapath read of an
+uncorrectable row, or the result cycle of a failed commit), and the newest
+entry must be the trigger entry plus the post-trigger count.
 
 A whole input ring takes about 200,000 cycles through the window at CORE 8
 (about three minutes of simulation) and half a million in the full build. At
@@ -724,10 +919,18 @@ of ``top_spy_capture_mem_ue``) is read back word by word in full. Every other
 capture reads the oldest, trigger and newest entry and three random entries of
 the input ring, and every entry of the output ring.
 
-The model does not time uncorrectable reads or the end of a checksum walk. The
-tests of those triggers report the cycles in which the event must fall, the
-model follows every trigger crossing possible in that window, and the test
-settles it from ``SPY_POSITION.TRIGGER``, which must be one of them.
+The trigger crossings of the MEM_UE and commit-fail sources are exact. In
+``top_spy_capture_mem_ue`` the row is made uncorrectable in the cycle after a
+phase 8, in SRAM row r (3 to 7) of its CAL position, so the datapath read in
+``P0 + r`` finds it first and the event cycle is ``P0 + r + 6``. In
+``top_spy_capture_commit`` the test works out the walk from the COMMIT
+``pready`` C by the rules of `Walk timing`: the grant in ``C + 1``, the first
+read in the first cycle of phases 0 to 7 from ``C + 3``, one read in every
+such cycle for all 128 rows at CORE 8 (272 at CORE 16), and RESULT from
+``I_L + 16``. It reads CFG_STATUS with access cycles ``c - 1`` and ``c + 2``
+(MISMATCH) and ``c - 3`` and c (PAST), the result must show exactly from c,
+and the trigger crossing is the one at the alignment point in c. The model
+times the same events on its own.
 
 .. list-table::
    :header-rows: 1
@@ -746,12 +949,14 @@ settles it from ``SPY_POSITION.TRIGGER``, which must be one of them.
        loss of alignment from three missing frames with count 63
      - full, CORE 8
    * - ``top_spy_capture_mem_ue``
-     - An uncorrectable row of the active CAL bank made while capture runs
-       triggers it (the datapath reads the row every crossing)
+     - An uncorrectable row of the active CAL bank made right after a phase 8
+       triggers the capture, and the trigger crossing must be the one at the
+       alignment point six cycles after the datapath read of the row
      - full, CORE 8
    * - ``top_spy_capture_commit``
      - Commits that fail with MISMATCH (middle count) and PAST (count 63)
-       trigger the capture
+       trigger the capture; RESULT must show from the cycle the walk timing
+       gives, and the trigger crossing is the one at the alignment point then
      - full, CORE 8
    * - ``top_spy_replay``
      - A captured ring of 64 crossings played on every lane with CAPTURE_OUT
@@ -812,16 +1017,11 @@ take exactly five wait states, and one in the lite build or at a misaligned
 address. The latency check of the testbench
 runs on every frame, played ones included.
 
-Runs so far: in a clean-clone ``.ci/run`` every spy entry of
-``dv/tests.list`` passed on the full, lite and CORE 8 builds with every frame
+In the last clean-clone run (see Status_) every spy entry of
+``dv/tests.list`` passed on the full, lite and CORE 8 builds, with every frame
 and every APB response matching the model, every ring word read matching the
-testbench's record and a latency of exactly 72 cycles, except
-``top_spy_reset`` on the full build. After its reset the design locked one
-orbit before the model did, because the model took the end of the post-reset
-clear from the first completed transfer, a spy access that completes four
-cycles after its access cycle. The model now counts the clear from the
-release of reset, and ``top_spy_reset`` passes on the full build when run on
-its own.
+testbench's record and a latency of exactly 72 cycles. ``top_spy_ring_words``
+was added after that run.
 
 Cover points
 ------------
@@ -923,6 +1123,28 @@ maximum in a top-level simulation, so SATURATED and the saturating update of
 dct_mon_counter are reached only by ``mon_unit`` and ``mon_unit_s2`` (see
 `Monitor unit test`_), whose data is not part of ``make coverage``.
 
+Line and branch points that no top-level test can count are listed in
+``dv/coverage/exclusions.tsv`` with their reasons, and ``make coverage`` fails
+when an excluded point of a function or arm rule is hit or its code is gone.
+Two of these rules follow from how Verilator 5.052 counts. A function that is
+only called in localparams and generate conditions runs at elaboration, so
+its counters never move (the constant functions of dct_srt_net,
+dct_lnk_store, dct_lnk_lane and dct_mem_maint, and ``launch_group``, which
+the exclusion matches in every ``rtl/dct_jet_strip*.sv`` file and which now
+lives in dct_jet_strip_row). And an ``if`` or ``else if``
+arm that ends in ``return`` never counts, because Verilator places the
+counter after the arm's last statement and removes it as dead code behind the
+return. A small module with one such function and a copy without the early
+return, built once outside the repository, showed this: the arms of the copy
+counted every call, the arms with ``return`` stayed at 0, and the generated
+C++ had no counter in them. This is why the group 0 and group 1 arms of
+``pick_row`` and ``pick_out_row`` in dct_spy_ring are excluded.
+``top_spy_ring_words`` goes through them. As a one-off check on scratch copies
+of the RTL, each of the four arms was changed in turn to return group 2, and
+``top_spy_ring_words`` failed every time at the first word that the changed
+arm selects. These faults are not part of ``make mutants`` and cannot be
+repeated from the repository.
+
 Running a test
 --------------
 
@@ -930,7 +1152,7 @@ Running a test
 ``build/tb-lite`` and ``build/tb-core8``), and ``make test`` runs them with the
 rest of the suite. A single test runs as, for example::
 
-   build/tb-full/Vdct_tb +test=top_rollback +seed=16 +verbose
+   build/tb-core8/Vdct_tb +test=top_rollback +seed=16 +verbose
 
 ``+crossings=N`` changes the length of a test (the number of commits in
 ``top_commit_random``), ``+dump=FILE`` writes the vectors for the NumPy checks
@@ -939,15 +1161,20 @@ and ``+phase0=N`` skips the phase 0 measurement.
 Status
 ------
 
-The last run of ``make test`` through ``.ci/run`` on a clean clone passed
-104 of the 105 entries of ``dv/tests.list``, the top-level tests of all three
-builds, the spy and the monitor tests among them. The one that failed,
-``top_spy_reset`` on the full build, has passed since on its own (see the spy
-tests above). The
-latency was exactly 72 cycles on every frame of every run, and apart from that
-test every frame matched the model. The NumPy checks passed with a worst MET
-error of 0.51 LSB, a worst MHT error of 0.51 LSB, no phi outside its bin and
-exact ET, HT and jet sums (1,039 crossings, 1,933 jets). Two faults found by
+The last clean-clone ``.ci/run`` was made at commit 489a9d3. Its ``make test``
+ran the 117 entries that ``dv/tests.list`` held then, the top-level tests of
+all three builds, the spy and the monitor tests among them, and all 117
+passed, with none listed as a known issue. The latency was exactly 72 cycles
+on every frame of every run, and every frame matched the model. The worst
+figures that the NumPy checks print were recorded from an earlier run, on the
+tests of commit 0bbf79f: a worst MET error of 0.51 LSB, a worst MHT error of
+0.51 LSB, no phi outside its bin and exact ET, HT and jet sums (1,039
+crossings, 1,933 jets).
+
+The list now has 120 entries. The three added after that run
+(``top_rollback_walk``, ``top_rollback_walk_resync`` and
+``top_spy_ring_words``) and the RTL changes made after commit 489a9d3 have
+not been through a clean-clone run. Two faults found by
 these tests were fixed in the design: the e/gamma row store was read after
 the next crossing had overwritten it, and at CORE 8 the framer took the
 sorter and sum results of the next crossing.

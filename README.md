@@ -15,8 +15,11 @@ shadow bank over APB4, and a commit swaps the banks at a named orbit once a
 checksum over the shadow bank matches. Every output frame carries the epoch of
 its configuration.
 
-Every feature below is built and tested. The block is not released yet,
-because `make pnr` has not laid out every unit (see Known issues).
+This is release 1.0. Every feature below is built and tested, and the
+known-issues list holds no missing feature and no known data corruption or
+hang. One sign-off target is not met: `make pnr` has laid out and passed 9 of
+its 33 layout units, and the others have not been laid out (see Known
+issues).
 
 ## Block diagram
 
@@ -133,37 +136,68 @@ missed, and a missed one fails the target. Exclusions are listed with their
 reasons in `dv/coverage/exclusions.tsv`. The unit tests do not add to the
 figures.
 
-The spy and monitor files stand as follows in the last run (see Measured
-results). The points still missed there are not excluded:
+Besides the bound checkers and the SRAM backdoors, the exclusions are the
+constant functions that Verilator evaluates at elaboration, the `if` arms of two dct_spy_ring functions that end
+in `return` (Verilator 5.052 removes the counter of such an arm as dead code
+behind the return, so the arm never counts) and the saturating update of
+dct_mon_counter, which only the monitor unit tests reach. An exclusion of a
+function or an arm fails `make coverage` when one of its points is hit or its
+code is gone. The test plan (Cover points) gives the details.
+
+In the clean-clone run on commit 55c93f4 every RTL file is at 100% of its own
+lines and branches after the exclusions, except these two. The points they
+miss are not excluded:
 
 | File | Lines | Branches | Points missed |
 | --- | ---: | ---: | --- |
-| `dct_mon.sv` | 21 of 21 | 20 of 20 | none |
-| `dct_mon_events.sv` | 21 of 21 | 4 of 4 | none |
-| `dct_mon_counter.sv` | 2 of 2 | 5 of 6 | the saturating arm of the count update, because a top-level run cannot fill a 32-bit counter or a 16-bit lane field; the monitor unit test reaches it with narrow counters |
+| `dct_cfg.sv` | 111 of 115 | 54 of 56 | the `default` arms of the register decode, the read mux, the parameter update and the APB state, which every value of their selector already names |
 | `dct_spy.sv` | 62 of 63 | 28 of 28 | the `default` arm of the write decode, which every target of the window already names |
-| `dct_spy_ctrl.sv` | 32 of 32 | 62 of 62 | none |
-| `dct_spy_ring.sv` | 25 of 27 | 34 of 36 | the group 0 and group 1 arms of the row select functions `pick_row` and `pick_out_row`. The capture tests read ring words 0 to 5, which those arms select, and check each against the testbench's own record, so we take the zero counts as the way Verilator counts a function that returns early. This was not investigated further |
+
+Six files were under 90% of their own lines or branches before the
+exclusions of constant functions and `return` arms were written. The
+exclusions were chosen on 39 of the then 45 CORE 8 entries of
+`dv/tests.list` and then checked on the whole list by the clean-clone run,
+which showed one of them wrong: the relock arm without a frame check in
+dct_lnk_lane had been excluded as unreachable, but the full-build entries
+`mon_random_full` and `top_spy_no_bcn` reach it, and `make coverage` failed on
+that. The exclusion is gone, and the arm counts as hit.
 
 ### Run times
 
 CI has 120 minutes on a machine that may have only two cores, and the
 requirements aim it at half an hour. `.ci/run` prints the wall time and the
 CPU time (user and system, of every process the target waited for) of each
-target. The last clean-clone `.ci/run` was run with `taskset -c` on two cores
-of the 8-core development machine, so `nproc` and with it `JOBS` were 2,
-while two layouts and a synthesis run were kept on the other six cores. It
-passed in 4,524 s (75 minutes):
+target. The last clean-clone `.ci/run` ran on commit 55c93f4 with
+`taskset -c` on four cores of the 8-core development machine (`nproc` and
+`JOBS` were 4), while three layouts ran on the other cores. It took 3,011 s
+(50 minutes) and every target but `make coverage` passed. That one failed on
+its own check of an exclusion that had been written for an arm of dct_lnk_lane
+thought unreachable, which two full-build entries reach. The exclusion was
+removed, and the report then passed on the same data (see Measured results).
+The commits after 55c93f4 change documents, that exclusion and the whitespace
+of four RTL files. A second clean-clone run on commit 0d1aca7, which has all
+of them and differs from the final tree in the README only, passed every
+target in 2,907 s (48 minutes) on the same four cores: lint 93 s, elab 125 s,
+test 1,464 s (120 of 120 entries), coverage 5 s (lines 854 of 859, branches
+905 of 907, 90 of 90 cover points), formal 533 s and mutants 658 s (28
+killed, 1 proved equivalent, 1 waived).
 
-| Target | Wall time | CPU time |
-| --- | ---: | ---: |
-| `make lint` | 117 s | 232 s |
-| `make elab` | 142 s | 152 s |
-| `make test` (9 testbench builds, 117 entries) | 2,815 s | 5,573 s |
-| `make coverage` (merge and report) | 6 s | 5 s |
-| `make formal` | 447 s | 753 s |
-| `make mutants` (30 rows and their baselines) | 964 s | 1,914 s |
-| venv and package set-up | 33 s | |
+| Target | Wall time, 4 cores | CPU time | Wall time, 2 cores (commit 489a9d3) | CPU time |
+| --- | ---: | ---: | ---: | ---: |
+| `make lint` | 101 s | 199 s | 117 s | 232 s |
+| `make elab` | 110 s | 116 s | 142 s | 152 s |
+| `make test` (9 testbench builds; 120 entries, 117 before) | 1,619 s | 5,693 s | 2,815 s | 5,573 s |
+| `make coverage` (merge and report) | 6 s | 5 s | 6 s | 5 s |
+| `make formal` | 303 s | 500 s | 447 s | 753 s |
+| `make mutants` (30 rows and their baselines) | 845 s | 3,195 s | 964 s | 1,914 s |
+
+The two-core run before it passed in 4,524 s (75 minutes), with `nproc` and
+`JOBS` at 2 and two layouts and a synthesis run on the other six cores. The
+four-core run used 9,708 s of CPU time against 8,629 s then, mostly in
+`make mutants`, whose builds found fewer objects in the cache after the RTL
+changes to dct_egm, `dct_jet_strip` and dct_cfg. Not measured on two cores
+this time, the whole run would take about 85 minutes there at the earlier
+ratio of wall time to CPU time, inside the 120-minute limit.
 
 The run before these changes, on all eight cores of the same machine, took
 101 s for lint, 122 s for elab, 1,091 s for test and 457 s for formal, which
@@ -192,58 +226,72 @@ testbenches again and running every top-level test a second time.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of every top-level test, counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in all 117 entries of `dv/tests.list` (97 top-level, on the full, lite and CORE 8 builds, spy, monitor, link timing and stress tests included) in the last clean-clone `.ci/run`; no entry is listed as a known issue | `make test` |
+| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 98 top-level entries (minimum and maximum 72 in each), counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
+| Output frames against the reference model | every frame equal | every frame equal in all 120 entries of `dv/tests.list` (98 top-level, on the full, lite and CORE 8 builds, spy, monitor, link timing, rollback and stress tests included), 353,142 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 55c93f4; no entry is listed as a known issue | `make test` |
+| Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,255 frames), with a lane losing alignment across every third swap; 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
 | 9 x 9 jet window sums against NumPy | exact | exact (1,933 jets; 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
 | 3-bit clustered upsets passing silently through dct_mem (datapath ports, scrubber, table reads) | under 0.1% of 100,000 | 0 of 100,602 at CORE 8 (89,100 through the datapath ports, 10,800 through the scrubber, 702 through table reads); 1,814 detected, the rest corrected | `make test` (`mem_upsets_core8`) |
-| Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols) | `make formal` (`formal-codec`) |
+| Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | decoding proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols); encoding and the narrow write proved without a bound (ABC BDD collapse, then pdr) on the full 28-slot, 256-bit row: the encoder's row is a codeword carrying its data, and a narrow write over a codeword equals a fresh encode of the merged data | `make formal` (`formal-codec`) |
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
-| Table access protocol | no lost write, no deadlock | 26.8 million states, no error, 275 s | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Last clean-clone run: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 96.7% (827 of 855 points), branches 98.1% (895 of 912), 90 of 90 cover points hit, over the 95 top-level entries of `dv/tests.list` that ran on the full, lite and CORE 8 builds in the last clean-clone `.ci/run`. Per-file figures are in Coverage above | `make test` and `make coverage` |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon, on the last RTL | `make synth` |
+| Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s); a correctable row read by the datapath is written back within 3 crossings; the walk of an ended commit runs on to its last row, and with ROLLBACK allowed during it the CAL run finds the hang of the port in 105 steps (`top_rollback_walk`) | `make model` |
+| Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 55c93f4: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (854 of 859 points), branches 99.8% (905 of 907), 90 of 90 cover points hit, over the 98 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 55c93f4, with the 38 exclusions of `dv/coverage/exclusions.tsv` (the report of that run failed on a 39th exclusion, since removed, and passed on the same data without it) | `make test` and `make coverage` |
+| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 9 of the 33 layout units pass, 24 are not laid out and none failed; over the 9 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
+| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4) | `make netlist-test` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,591,180 cells), RTL of commit 55c93f4; lite build +610 ps | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
 with slang), then the top level with the units as black boxes, and times the
 assembled full-size netlist with OpenSTA at the slow corner, data pins only,
 with port delays of 0.834 ns (max) and 0 (min). Every unit gets the parameters
-that dct_top passes to it in the build. The figures below come from one run
-of `make synth SYNTH_CORES=2` on the RTL of commit dac83a9, which took 84
-minutes on a busy machine (24 of them in OpenSTA), and a second run on the
-RTL of commit 489a9d3, the last RTL change. The second run synthesized
-again the four units whose RTL had changed in between (dct_lnk, dct_cfg,
-dct_mem and dct_spy) and the top level, kept the netlists of the other units,
-whose RTL had not changed, and timed the assembled design again. The lite
-build (`make synth-lite`) was run on the same RTL. Its units that get the
-same parameters as in the full build took the full build's netlists, and
-dct_srt, dct_out, dct_cfg and the top level were synthesized for it.
+that dct_top passes to it in the build, and a unit keeps its child modules
+as separate modules (`SYNTH_HIERARCHICAL=1`). The figures below come from
+`make synth` run in pieces on the RTL of commit 55c93f4, the last RTL change
+(a later commit only reformats four files with Verible). Every unit and the
+top level were first synthesized on the RTL of commit 67941f9, and dct_egm,
+dct_jet and dct_cfg, whose RTL changed after it, were synthesized again
+before `make synth-report-full` timed the assembled design. The lite
+build (`make synth-report-lite`) was timed on the RTL of commit 833a01f, which
+differs from the last RTL only in dct_egm, a unit the lite build leaves out.
+Its units that get the same parameters as in the full build took the full
+build's netlists, and dct_srt, dct_out, dct_cfg and the top level were
+synthesized for it. The unit syntheses took between 1 and 17 minutes each on
+one thread, and each timing run about 7 minutes.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | --- | ---: | ---: |
 | dct_lnk | 203,318 | 34,633 | | 28,758 | 1247 |
 | dct_cal | 233,664 | 12,795 | | 27,864 | 1643 |
-| dct_egm | 182,032 | 14,658 | | 22,077 | 1578 |
-| dct_jet | 325,241 | 30,642 | | 40,175 | 1508 |
+| dct_egm | 236,187 | 14,658 | | 27,713 | 1602 |
+| dct_jet | 327,940 | 30,642 | | 41,276 | 1647 |
 | dct_sum | 173,601 | 7,627 | | 19,554 | 1566 |
 | dct_srt | 56,113 | 4,784 | | 6,782 | 1581 |
 | dct_out | 13,332 | 3,350 | | 2,145 | 1363 |
 | dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 610 |
-| dct_cfg | 5,814 | 587 | | 707 | 740 |
-| dct_mon | 33,829 | 3,599 | | 4,230 | 1691 |
+| dct_cfg | 5,715 | 587 | | 715 | 774 |
+| dct_mon | 33,829 | 3,599 | | 4,230 | 1638 |
 | dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1128 |
-| dct_top, full build | 1,534,425 | 143,401 | 71 | 335,250 | 610 |
-| dct_top, lite build | 1,261,705 | 120,260 | 40 | 220,607 | 610 |
+| dct_top, full build | 1,591,180 | 143,401 | 71 | 341,996 | 610 |
+| dct_top, lite build | 1,264,239 | 120,260 | 40 | 221,692 | 610 |
+
+dct_egm was 182,032 cells and 22,077 um2 as one module. Split into child
+modules for layout it is 236,187 cells with the same 14,658 flops. Synthesized
+flat, the split RTL gives 204,545 cells, so about 31,600 cells come from
+synthesizing the children apart. The other 22,500 come from the new RTL
+itself; the mix of cells suggests that its multi-operand adders are mapped
+differently (fewer XOR2 and MAJ, more AOI21, OAI21 and NOR2), and the cause
+was not found. dct_jet grew by 2,699 cells with its strip split.
 
 The area counts the macros. A unit's slack is the worst over the endpoints in
 that unit, taken in the assembled design, so the path may start in another
 unit. The top level itself holds the reset synchronizer (5 cells) and its
-output ports have +1735 ps. No endpoint fails setup, and the worst hold slack
-is +17 ps with an ideal clock.
+output ports have +1737 ps. No endpoint fails setup, and the worst hold slack
+is +16 ps with an ideal clock.
 
 The worst path (+610 ps, 25 logic cells) starts at the crossing phase register
 of the timing generator in dct_lnk, runs through the CAL read request that
@@ -256,7 +304,7 @@ OpenSTA reports slew or capacitance violations on 11,587 pins before
 buffering. In the first run, with 11,456 such pins, 8,467 were asynchronous
 set and reset pins on the unbuffered reset net and 2,989 other cell pins
 (1,824 in dct_lnk, 909 in dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in
-dct_cfg, 1 at the top level); the second run was not broken down.
+dct_cfg, 1 at the top level); the later runs were not broken down.
 Synthesis places no buffers, so these are expected here and are left to the
 layout, which buffers the nets.
 
@@ -303,28 +351,33 @@ the named units.
 
 | Unit | Cells after synthesis | Cells placed | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Router DRC | Unrouted nets | Time | Peak memory (GB) | Result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| dct_cfg, first SDC | 5,393 | 7,275 | 774 | +347.9 | +9.0 | +881.0 | +8.2 | 0 | 0 | 1 h 45 min | 2.3 | pass, with the port delays timed from the ideal clock; not laid out again with the current SDC |
+| dct_cfg (`SPY_EN=1`) | 5,488 | 6,932 | 753 | +349.4 | +18.6 | +1230.0 | +18.1 | 0 | 0 | 44 min | 3.1 | pass |
+| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,137 | 11,691 | 4,560 | +391.1 | +12.1 | +791.7 | +11.8 | 0 | 0 | 2 h 49 min | 4.7 | pass |
 | dct_mem_slice, JET (32 rows, 2 fakeram7_64x256) | 10,268 | 11,877 | 4,584 | +438.8 | +12.8 | +811.1 | +9.2 | 0 | 0 | 1 h 28 min | 5.9 | pass |
-| dct_mem_slice, CAL (8 rows, 2 fakeram7_64x256) | 10,502 | | | | | | | | | | | not laid out yet |
 | dct_out | 12,920 | 14,490 | 2,242 | +859.1 | +19.2 | +1466.4 | +17.1 | 0 | 0 | 1 h 08 min | 5.2 | pass |
-| dct_mem_maint | 14,289 | | | | | | | | | | | not laid out yet |
-| dct_mon | 24,291 | | | | | | | | | | | not laid out yet |
-| dct_spy (with 12 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39) | 37,114 | | | | | | | | | | | not laid out yet |
-| dct_srt | 37,866 | | | | | | | | | | | not laid out yet |
-| dct_egm | 60,111 | | | | | | | | | | | over 40,000 cells |
+| dct_mem_maint | 14,976 | 15,798 | 2,190 | +373.7 | +20.0 | +788.1 | +14.6 | 0 | 0 | 1 h 17 min | 9.0 | pass |
+| dct_mon | 24,291 | | | | | | | | | | | not laid out |
+| dct_spy (with 12 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39) | 37,114 | | | | | | | | | | | not laid out |
+| dct_srt | 37,866 | | | | | | | | | | | not laid out |
 
-All figures are from `make pnr` and its check, `make pnr-check`. "Cells
-placed" leaves out fill cells, area is the standard-cell area, and time and
+All figures are from `make pnr-<unit>` and the check, `make pnr-check`. The
+units of the last round were run with `make pnr-<unit>` two to four at a
+time, each on two threads, rather than one after another as `make pnr` runs
+them. "Cells placed" leaves out fill cells, area is the standard-cell area, and time and
 memory are those of the layout after synthesis, on two threads of a busy
-machine. With the first SDC the worst dct_cfg setup path ran from `paddr`
-through 35 cells to a banked parameter register, and the worst hold paths
-started at `rst_n` (WC) and at the response of the spy register window (BC).
+machine, so they vary with the load (the CAL slice ran while seven other
+jobs shared the eight cores). dct_cfg is laid out with `SPY_EN=1`, as the full
+build instantiates it; its earlier pass with the first SDC had the spy
+register window left out. "Not laid out" means that the run was not started
+for lack of machine time, and "not finished" that it was still running when
+this was written. No unit has failed its check.
 
 #### Units split for layout
 
-dct_lnk, dct_cal, dct_jet and dct_sum are over 40,000 cells at `CORE=8`
-(84,688, 104,009, 130,234 and 96,910), so each is laid out as its child
-modules and its own logic. The table memory was already split into its slices
+dct_lnk, dct_cal, dct_egm, dct_jet and dct_sum are over 40,000 cells at
+`CORE=8` when synthesized whole (84,688, 104,009, 60,111, 130,234 and 96,910, the
+last two before the split of their row stages), so each is laid out as
+its child modules and its own logic. The table memory was already split into its slices
 and `dct_mem_maint`, and its own logic (the read-data OR and the event
 counters) is now a layout unit as well. dct_spy is 37,114 cells at `CORE=8`
 and is laid out whole.
@@ -358,26 +411,128 @@ which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
 
 | Unit | Layout unit | Module and parameters | Cells after synthesis | Result |
 | --- | --- | --- | ---: | --- |
-| dct_lnk | `dct_lnk_lane0` | `dct_lnk_lane`, `LANE_ID=0` (lanes 1 to 15: 3,910 to 3,936 cells, not laid out) | 3,910 to 3,936 | not laid out yet |
-| | `dct_lnk_align` | `dct_lnk_align`, `LANES=16` | 3,069 | not laid out yet |
-| | `dct_lnk_timing` | `dct_lnk_timing` | 662 | not laid out yet |
-| | `dct_lnk_store` | `dct_lnk_store`, `CORE=8` | 26,229 | not laid out yet |
-| | `dct_lnk_glue` | `dct_lnk`, `CORE=8`, the four children above as black boxes | 11,149 | not laid out yet |
-| dct_cal | `dct_cal_layer` | `dct_cal_layer` (64 instances) | 1,376 | not laid out yet |
-| | `dct_cal_glue` | `dct_cal`, `CORE=8`, `dct_cal_layer` as a black box | 18,580 | not laid out yet |
-| dct_jet | `dct_jet_strip` | `dct_jet_strip`, `CORE=8` | 58,753 | over 40,000 cells |
-| | `dct_jet_seed` | `dct_jet_seed`, `CORE=8` | 24,259 | not laid out yet |
-| | `dct_jet_pileup` | `dct_jet_pileup`, `CORE=8` | 39,006 | not laid out yet |
-| | `dct_jet_calib` | `dct_jet_calib`, `CORE=8` | 12,157 | not laid out yet |
-| | `dct_jet_glue` | `dct_jet`, `CORE=8`, the four children above as black boxes | 8,692 | not laid out yet |
-| dct_sum | `dct_sum_cordic_met` | `dct_cordic`, `IN_W=35`, `TAG_W=33` | 26,131 | not laid out yet |
-| | `dct_sum_cordic_mht` | `dct_cordic`, `IN_W=35`, `TAG_W=157` | 30,174 | not laid out yet |
-| | `dct_sum_glue` | `dct_sum`, `CORE=8`, `dct_cordic` as a black box | 37,651 | not laid out yet |
-| dct_mem | `dct_mem_glue` | `dct_mem`, `CORE=8`, `dct_mem_slice` and `dct_mem_maint` as black boxes | 8,694 | not laid out yet |
+| dct_lnk | `dct_lnk_lane0` | `dct_lnk_lane`, `LANE_ID=0` (lanes 1 to 15: 3,910 to 3,936 cells, not laid out) | 3,917 | pass: setup +666.3 ps WC and +909.5 ps BC, hold +23.7 ps WC and +20.5 ps BC, 0 DRC, 21 min, 2.0 GB |
+| | `dct_lnk_align` | `dct_lnk_align`, `LANES=16` | 3,069 | pass: setup +980.6 ps WC and +1052.0 ps BC, hold +36.5 ps WC and +22.1 ps BC, 0 DRC, 21 min, 1.7 GB |
+| | `dct_lnk_timing` | `dct_lnk_timing` | 697 | pass: setup +831.7 ps WC and +983.7 ps BC, hold +36.9 ps WC and +26.6 ps BC, 0 DRC, 16 min, 1.2 GB |
+| | `dct_lnk_store` | `dct_lnk_store`, `CORE=8` | 26,229 | not laid out |
+| | `dct_lnk_glue` | `dct_lnk`, `CORE=8`, the four children above as black boxes | 11,149 | not laid out |
+| dct_cal | `dct_cal_layer` | `dct_cal_layer` (64 instances) | 1,376 | pass: setup +708.1 ps WC and +1395.3 ps BC, hold +72.1 ps WC and +44.2 ps BC, 0 DRC, 16 min, 1.3 GB |
+| | `dct_cal_glue` | `dct_cal`, `CORE=8`, `dct_cal_layer` as a black box | 18,580 | not laid out |
+| dct_egm | `dct_egm_store` | `dct_egm_store`, `CORE=8`, `COLS=3` (the two middle eta slices of the row store, all fields) | 9,212 | not laid out |
+| | `dct_egm_store_first` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=2` (first eta slice) | 7,430 | not laid out |
+| | `dct_egm_store_last` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=11` (last eta slice) | 7,430 | not laid out |
+| | `dct_egm_column` | `dct_egm_column`, `CORE=8` | 14,666 | not laid out |
+| | `dct_egm_cand` | `dct_egm_cand`, `CORE=8` | 30,786 | not laid out |
+| | `dct_egm_glue` | `dct_egm`, `CORE=8`, the three children above as black boxes | 6,642 | not laid out |
+| dct_jet | `dct_jet_strip_row` | `dct_jet_strip_row`, `CORE=8` (row stages and pair walk of `dct_jet_strip`) | 19,326 | not laid out |
+| | `dct_jet_strip_sum` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=120`, `WINDOW_ROWS=12`, `FIRST_ROW=-1` | 16,247 | not laid out |
+| | `dct_jet_strip_tower` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=176`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 22,684 | not laid out |
+| | `dct_jet_strip_max` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=88`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 11,342 | not laid out |
+| | `dct_jet_seed` | `dct_jet_seed`, `CORE=8` | 24,259 | not laid out |
+| | `dct_jet_pileup` | `dct_jet_pileup`, `CORE=8` | 39,006 | not laid out |
+| | `dct_jet_calib` | `dct_jet_calib`, `CORE=8` | 12,157 | not laid out |
+| | `dct_jet_glue` | `dct_jet`, `CORE=8`, `dct_jet_strip`, `dct_jet_seed`, `dct_jet_pileup` and `dct_jet_calib` as black boxes | 8,692 | not laid out |
+| dct_sum | `dct_sum_cordic_met` | `dct_cordic`, `IN_W=35`, `TAG_W=33` | 26,131 | not laid out |
+| | `dct_sum_cordic_mht` | `dct_cordic`, `IN_W=35`, `TAG_W=157` | 30,174 | not laid out |
+| | `dct_sum_glue` | `dct_sum`, `CORE=8`, `dct_cordic` as a black box | 37,651 | not laid out |
+| dct_mem | `dct_mem_glue` | `dct_mem`, `CORE=8`, `dct_mem_slice` and `dct_mem_maint` as black boxes | 8,694 | not laid out |
 
-The cell counts come from `make pnr-synth-<layout unit>`. `dct_jet_strip` and
-dct_egm have no child modules to split along, so they stay over the limit and
-`make pnr` fails them (see the known issues).
+The cell counts come from `make pnr-synth-<layout unit>`.
+
+dct_egm was split for layout along its pipeline. Its row store, with the read
+mux that picks the window rows of a step, took 60,587 cells on its own, so it
+is cut into four slices of eta columns. Because synthesis cannot trim logic
+across the ports of a kept child, the children store and pass only what their
+consumers read. The store holds the `CORE+4` columns that stage 1 reads, and
+a column keeps only the fields used at its position: the outer column on each
+side keeps the total, the next one the layer energies as well, and only the
+core columns keep the flags. Each field is read out only on the window rows
+that use it, stage 1 sums only the columns that stage 2 reads, and the eta of
+a candidate is set by the own logic. The two middle slices are identical and
+laid out once, and the first and last slices are laid out on their own lines.
+Stage 1 (column sums and seed tests) and stages 2 and 3 (window sums, H/E and
+isolation) are the other two children, and the own logic keeps the step
+sequence, the slots and the hand-off to the sorter. About half of the own
+logic's cells are buffers (3,242 of 6,642).
+
+`dct_jet_strip` (58,753 cells at `CORE=8` when it was one module) is only the
+wiring of its four children, so it has no own-logic layout unit and stays a
+black box of `dct_jet_glue`. Its children are the row stages with the pair walk
+(`dct_jet_strip_row`) and three line buffers with their window ports, one for
+each field (`dct_jet_strip_line` for the strip sums, the tower totals and the
+running maxima). The children add up to 69,599 cells, 10,846 more than the
+module had whole, with the same 7,082 flops. The extra cells are combinational
+(mostly OAI21, NOR2 and inverters where the whole module had AO22 and AO21),
+and why synthesis maps the smaller units this way was not looked into.
+
+#### Die size and pin room
+
+The floorplan makes a square core from the cell area at `CORE_UTILIZATION=40`
+with a 1 um margin, and `place_pins` puts a pin on every second track of M4
+(left and right edges) and M5 (top and bottom), both at a 48 nm pitch. That
+gives about 10 pin slots per micron of edge, which is plenty for most units
+(dct_out uses 1,203 of 3,028). The own-logic units have far more port bits
+than cells, though. With that die, `dct_lnk_glue` stopped in pin placement
+with 20,250 pins for 1,976 slots on a 48.9 um die (`PPL-0024`).
+
+The flow therefore sources `syn/pnr/die_size.tcl` before the floorplan,
+before both global placements and before pin placement. It applies one rule
+to every unit, using only the unit's own signal port count and cell area:
+
+1. If the ports fill at most 80% of the M4 and M5 slots of the die that
+   `CORE_UTILIZATION=40` gives, the script changes nothing.
+2. Otherwise the die side is set so that the ports fill 80% of the slots on
+   M4 and M6 (left and right) and M5 and M7 (top and bottom). With pins on
+   every second track that is about 73 slots per micron of die side, so
+   `dct_lnk_glue` needs 20,250 / (0.8 x 73) + 2 um of corners, or 350 um. The
+   script reaches that side by lowering `CORE_UTILIZATION` (to 0.727% for
+   `dct_lnk_glue`), puts the pins on the four layers and runs both global
+   placements on 256 x 256 bins.
+
+The coarser bins are needed because the placer otherwise picks bins of about
+four cells, capped at 1024 x 1024, and a first try on a 558 um die spent
+about 2.5 s on each placement iteration. On the 350 um die of `dct_lnk_glue`
+a bin is 1.4 um wide. The 80% fill leaves some room for the M6 power straps,
+which reach the left and right edges. It has not yet been tried in a route
+(see the known issues), and dct_out and dct_cfg, which passed, fill about 40%.
+
+A unit whose ports fit gets no new setting, so it has the same floorplan,
+pin layers and placement as before. Run by hand with `initialize_floorplan`
+on the synthesized netlists of the passing runs, the script left dct_out,
+dct_cfg and the JET slice at 40% and their 74.225, 42.923 and 107.908 um
+dies, so dct_out and the JET slice need no new run. dct_cfg is laid out
+again for the current SDC anyway. `dct_egm_glue` (6,958 port bits) and
+`dct_egm_column` (2,016) came out of the split after this table was made and
+were not checked against the rule by hand; the rule applies to them in
+their own runs like to any other unit.
+
+| Layout unit | Signal ports | Cell area (um2) | Die at 40% (um) | Slots on M4, M5 | Die by the rule (um) | Slots on M4 to M7 | Pin placement | Global placement | Time, floorplan to global placement | Peak memory (GB) |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | ---: | ---: |
+| `dct_lnk_glue` | 20,250 | 880 | 48.9 | 1,976 | 349.9 | 25,388 | pass | pass | 24 min | 1.3 |
+| `dct_jet_glue` | 14,296 | 688 | 43.5 | 1,748 | 247.6 | 17,924 | pass | pass | 9 min | 0.9 |
+| `dct_mem_glue` | 11,510 | 820 | 47.3 | 1,908 | 199.7 | 14,440 | pass | pass | 17 min | 0.8 |
+| `dct_cal_glue` | 6,906 | 2,858 | 86.5 | 3,544 | 120.6 | 8,672 | pass | pass | 7 min | 0.8 |
+| `dct_lnk_store` | 6,389 | 3,298 | 92.8 | 3,804 | 111.7 | 8,020 | | not run | | |
+| `dct_sum_glue` | 2,029 | 4,217 | 104.7 | 4,300 | unchanged | | | not run | | |
+
+The die at 40% and its slots are from `make pnr-place-dct_lnk_glue` before the
+die rule, and for the other units from `initialize_floorplan`, `make_tracks`
+and `place_pins` run by hand on the output of `make pnr-synth-<unit>`.
+`place_pins` stopped there with `PPL-0024` on every unit of the table but `dct_sum_glue`. The slots on M4 to M7
+are counted by `place_pins` in the same way on the die of the rule. The pin
+placement, global placement, time and memory columns are from
+`make pnr-place-<unit>`, which runs the flow up to global placement
+(`3_3_place_gp`) with two threads and no route. "Not run" means that the run
+had not finished for lack of time. `dct_sum_glue` fits its 40% die (2,029
+ports, 47% of the slots), so the rule leaves it as it was.
+
+Most of the time goes to the check of the timing setup in the floorplan step (5 minutes on `dct_lnk_glue`), the global placement without
+pins that seeds pin placement (5.5 minutes) and the timing-driven global
+placement (9.5 minutes). On `dct_lnk_glue` the timing-driven step added 8,517
+buffers on 3,805 long nets, so the placed area is 2,531 um2. The worst setup
+slack in the flow's global placement report (`3_global_place.rpt`, estimated
+from the placement without a route) is +570 ps on `dct_lnk_glue`, +774 ps
+on `dct_jet_glue`, +523 ps on `dct_mem_glue` and +804 ps on `dct_cal_glue`.
 
 `make netlist-test` synthesizes dct_top at `CORE=8` unit by unit with the same
 config and runs the `CORE=8` testbench test `top_netlist`, which configures a
@@ -392,16 +547,17 @@ The RTL run itself compares every frame with the reference model.
 dct_spy and dct_mon are units of the test like the others, and dct_cfg is
 synthesized with `SPY_EN=1` as dct_top passes it. The testbench has its own
 model of the spy's fakeram7_2048x39, and the netlist runs name that macro,
-which the layout config leaves out. The last passing run was made before
-these changes, with dct_spy and dct_mon outside the unit list and dct_cfg at
-`SPY_EN=0`. It took 3,663 cycles with 246 APB transfers and 370 output frames
-(8 of them with jets or sums), every control output was known from the
-release of reset on, and every compared output equalled the RTL run, which
-in turn matched the reference model on all 370 frames. That netlist had about
-642,000 cells (dct_mem alone 109,609). Icarus needed 6.9 GB and 4 minutes to
-compile it, 2.5 GB and about 50 minutes on a busy machine to run it. With
-dct_spy (37,114 cells) and dct_mon (24,291 cells) as units, the netlist has
-about 680,000 cells. The test has not yet passed with this unit list.
+which the layout config leaves out. The last run passed on the RTL of commit
+55c93f4, the last RTL change, with dct_egm and `dct_jet_strip` split into
+child modules and the ROLLBACK refusal in dct_cfg. It took 3,663 cycles with
+246 APB transfers and 370 output frames (8 of them with jets or sums), every
+control output was known from the release of reset on, and every compared
+output equalled the RTL run, which in turn matched the reference model on all
+370 frames. The netlist had 685,632 cells (dct_jet 130,548, dct_mem 110,127,
+dct_cal 104,009, dct_egm 65,795, dct_spy 37,114, dct_mon 24,291). The run
+took 29 minutes and 7.5 GB at its peak on a busy machine, with dct_egm
+synthesized again and the other units kept from runs on earlier commits
+whose RTL for them is the same.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -411,25 +567,20 @@ reedsolo and galois check the codec, NumPy the sums.
 | Issue | Reason |
 | --- | --- |
 | SATURATED and the clear that meets a saturated counter are not reached at the top level | a 16-bit lane field needs 65,535 bad frames; left to the unit testbench of `dct_mon` |
-| dct_mon_counter, dct_lnk_lane, dct_lnk_store, dct_jet_strip and dct_srt_net are under 90% of their own lines or branches | the total is over the target, and the target is not set per file. The saturating update of dct_mon_counter is reached only in its unit test. The others were not looked at |
-| Two points of dct_spy_ring count no hit although the tests use them | the row select arms for ring words 0 to 5 (see Coverage); they stay in the figures as missed |
+| 38 line and branch points are excluded from coverage as uncountable in Verilator or not reached at the top level | constant functions (33 points) run only at elaboration, the `return` arms of dct_spy_ring (4) run but cannot count, and the saturating update of dct_mon_counter is checked only in the monitor unit tests (see Coverage) |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
-| `make pnr` has not laid out every unit under 40,000 cells with the current SDC | dct_out and the JET slice pass; the CAL slice, dct_mem_maint, dct_mon, dct_srt, dct_spy and dct_cfg were not run again for lack of time. A layout of 10,000 to 13,000 cells takes about an hour on two threads |
-| dct_egm and `dct_jet_strip` fail `make pnr` with 60,111 and 58,753 cells | neither has child modules to split along at `CORE=8`; each needs its RTL split into two modules first, for example the row store apart from the window stages in dct_egm, and the line buffer apart from the window mux in `dct_jet_strip` |
-| The sub-units of dct_lnk, dct_cal, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
-| The sub-units of the split units and dct_spy are synthesized but not laid out yet | the layout runs go one at a time, at up to an hour for 30,000 cells, and these 16 have not been started |
+| `make pnr` has laid out 9 of its 33 layout units, and the other 24 have no layout | every unit is under 40,000 cells after synthesis, and each of the 9 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed. Three more (`dct_cal_glue`, the first unit with a die sized by its ports, `dct_jet_strip_max` and `dct_jet_calib`) were in detailed routing when the round ended, and the rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two threads of a shared machine, and 14 units have 15,000 to 39,000 cells. This is the third round of layouts, and the miss stays listed with these figures |
+| The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
+| dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | its split into child modules for layout keeps the children apart in the hierarchical synthesis (about 31,600 cells) and maps the split RTL's adders differently (about 22,500 cells, cause not found); the flops are the same 14,658. The four children of `dct_jet_strip` add up to 10,846 more cells at `CORE=8` than the module whole, for the same 7,082 flops |
 | The worst full-size path crosses three units in one cycle, and `make pnr` times it only in pieces | it runs from the phase register in dct_lnk through the CAL read request of dct_cal and the write enable of the maintenance engine to a CAL slice of dct_mem (+610 ps before placement, two unbuffered nets with fanout 92 and 58 in it); each unit layout sees only its own part against an 834 ps port delay. A register on the CAL read request or on the engine's busy input would cut it |
-| Some layout units have more port bits than a die sized from their cells has room for pins | estimated, not run: a square core at 40% utilization of the synthesized area, with a pin on every second M4 or M5 track, has about 2,000 slots on `dct_lnk_glue` (20,250 port bits), 1,700 on `dct_jet_glue` (14,296), 1,900 on `dct_mem_glue` (11,510), 3,500 on `dct_cal_glue` (6,906) and 3,800 on `dct_lnk_store` (6,389); pin placement will likely fail on these unless the config gives them a larger die or more pin layers |
-| `make netlist-test` takes about an hour and 7 GB | the whole `CORE=8` netlist (about 680,000 cells) is compiled and simulated in Icarus at once |
-| `make netlist-test` has not passed with dct_spy and dct_mon as units | they joined its unit list after its last passing run, and the run with them had not finished when this was written |
+| The units whose die is sized by their port count are mostly empty and have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and `dct_cal_glue` one of 121 um. All four pass pin placement and global placement (see Die size and pin room). `dct_lnk_store` gets a 112 um die on which `place_pins` finds room, but it was not placed for lack of time. The port buffers sit along the edges, the timing-driven placement of `dct_lnk_glue` added 8,517 buffers on long nets, and the placer's own estimate puts its worst 0.5% of routing tiles at 1.75 times their capacity. Whether an 80% pin fill on M4 to M7 routes without DRC, and how long such a route takes, is not known yet |
+| `make netlist-test` takes about an hour and 7.5 GB from scratch | the whole `CORE=8` netlist (685,632 cells) is compiled and simulated in Icarus at once |
 | Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
-| `top_stress` leaves some stimulus out | no upset in a shadow row while a checksum walk runs, commit targets not one or two orbits ahead, no uncorrectable-row or failed-commit spy trigger and no ORBIT_LEN write in mid-traffic, because the model cannot time the walk or those events; LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open |
-| The spy tests of the uncorrectable-row and failed-commit triggers accept a window of trigger crossings | the model does not time uncorrectable reads or the end of a checksum walk, so any crossing in the window the test reports is accepted |
+| `top_stress` keeps some stimulus inside what the model can time | LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open. The model does not know the scrubber's schedule, so a 3-bit upset goes only where a timed read finds it first (shadow rows the running walk has still to read, or active CAL rows right after a phase 8 while a MEM_UE trigger waits), and a commit waits while its shadow holds an uncorrectable row |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
-| CI takes more than half an hour | a clean-clone `.ci/run` limited to two cores took 75 minutes (see Run times), inside the 120-minute limit with 45 minutes to spare, and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs (`make test` 47 minutes) |
-| The codec's narrow-write proof runs at 5 slots only | the 8-slot proof did not finish in 15 minutes; full width is covered by simulation and reedsolo |
-| The protocol model leaves out the replace rule, a row turning uncorrectable while its correction is pending, several slices and reset | cut to finish in five minutes; see `doc/protocol_model.rst` |
+| CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
+| The protocol model leaves out a second slice sharing the maintenance decoder, a commit armed across a BC0 that is not its target, the banked parameter registers, the epoch and the output frame, resync other than as a CANCEL, a JET datapath that reads only the rows of seeded slots, the last 4 cycles in which a walk holds the port, a commit failing at the check after its walk met an uncorrectable row (the model fails it at once and lets the walk run on), and, with two upsets, reset, table reads, row clears, ROLLBACK and any pair of upsets other than a stuck cell present from the start and one more upset | each run of `make model` must finish in five minutes of CPU time on one thread, and the larger two-upset runs were stopped past that with no error found up to then. The rest are simplifications of the model rather than cuts for time (see Table access protocol model, What the model leaves out) |
