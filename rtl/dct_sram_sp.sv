@@ -1,7 +1,7 @@
 // Single-port SRAM wrapper.
-// Read data appears the cycle after an enabled read and holds until the next
-// read. With DCT_ASAP7_MACROS the shapes over 4,096 bits map onto the ASAP7
-// fakeram macros, and anything smaller stays a flop array. Without it we use a
+// Read data is valid only in the cycle after an enabled read. With
+// DCT_ASAP7_MACROS the shapes over 4,096 bits map onto the ASAP7 fakeram
+// macros, and anything smaller stays a flop array. Without it we use a
 // behavioral array that the C++ testbench can reach through DPI by SRAM_ID.
 module dct_sram_sp #(
     parameter int DEPTH = 64,
@@ -98,9 +98,25 @@ module dct_sram_sp #(
     end
   end
 
+  // The macros drive X after an idle cycle and the old row after a write, so
+  // we invert the word once after its valid cycle. A user that keeps sampling
+  // it then sees wrong data instead of a held row.
+  logic read_now;
+  logic read_valid_q;
+
+  assign read_now = ram_en && !ram_we;
+
   always_ff @(posedge clk) begin
-    if (ram_en && !ram_we) begin
+    if (read_now || read_valid_q) begin
+      read_valid_q <= read_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_now) begin
       read_data <= mem[ram_addr];
+    end else if (read_valid_q) begin
+      read_data <= ~read_data;
     end
   end
 

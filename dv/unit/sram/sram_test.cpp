@@ -1,4 +1,4 @@
-// Self-checking test of dct_sram_sp: port timing, hold, and the DPI backdoor
+// Self-checking test of dct_sram_sp: port timing, read data valid for one cycle, and the DPI backdoor
 #include <cstdint>
 #include <cstdio>
 #include <random>
@@ -134,15 +134,19 @@ void directed_wide(Bench& bench, std::mt19937& rng) {
   bench.step();
   check(bench.wide_rdata() == first, "read data after one cycle", bench.cycle);
 
-  // Idle cycles and a write leave the read data alone
+  // Read data is not held, as on the macros: an idle cycle or a write after the
+  // valid cycle leaves no copy of the row on the port
   bench.idle();
   bench.step();
+  check(bench.wide_rdata() != first, "read data not held over an idle cycle", bench.cycle);
+  bench.drive_wide(true, false, 5, first);
   bench.step();
+  check(bench.wide_rdata() == first, "read data after a second read", bench.cycle);
   bench.drive_wide(true, true, 5, second);
   bench.step();
+  check(bench.wide_rdata() != first, "read data not held over a write", bench.cycle);
   bench.drive_wide(false, false, 5, first);
   bench.step();
-  check(bench.wide_rdata() == first, "read data holds over idle and write", bench.cycle);
 
   // Backdoor sees the port write
   Row backdoor;
@@ -218,6 +222,17 @@ void random_traffic(Bench& bench, std::mt19937& rng, SramModel& wide, SramModel&
     if (narrow_enable && !narrow_write) {
       narrow.read_data = narrow.rows[narrow_addr];
       narrow.read_valid = true;
+    }
+    bool wide_stale = wide.read_valid && !(wide_enable && !wide_write);
+    bool narrow_stale = narrow.read_valid && !(narrow_enable && !narrow_write);
+    if (wide_stale) {
+      check(bench.wide_rdata() != wide.read_data, "wide read data not held", bench.cycle);
+      wide.read_valid = false;
+    }
+    if (narrow_stale) {
+      check(bench.top->narrow_ram_rdata != narrow.read_data[0], "narrow read data not held",
+            bench.cycle);
+      narrow.read_valid = false;
     }
 
     if (wide.read_valid) {
