@@ -72,6 +72,21 @@ module dct_cfg
   localparam int JET_ROWS = CORE * 8;
   localparam logic [BCN_W-1:0] ORBIT_LEN_FLOOR = ORBIT_LEN_MIN;
   localparam logic [PHI_OFFSET_W-1:0] PHI_OFFSET_LIMIT = PHI_OFFSET_W'(PHI_RING_ROWS);
+  localparam logic [APB_ADDR_W-1:0] WIN_TABLE_END = WIN_JET_B + (WIN_JET_A - WIN_CAL_A);
+
+  // Register fields
+  localparam int LINK_RESYNC_BIT = 0;
+  localparam int LINK_FORCE_LOCK_BIT = 1;
+  localparam int CFG_COMMAND_W = 3;
+  localparam logic [CFG_COMMAND_W-1:0] COMMAND_NONE = 3'b000;
+  localparam logic [CFG_COMMAND_W-1:0] COMMAND_COMMIT = 3'b001;
+  localparam logic [CFG_COMMAND_W-1:0] COMMAND_CANCEL = 3'b010;
+  localparam logic [CFG_COMMAND_W-1:0] COMMAND_ROLLBACK = 3'b100;
+  localparam int CLEAR_ROW_W = 9;
+  localparam int CLEAR_TABLE_BIT = 12;
+  localparam int CLEAR_BANK_BIT = 13;
+  localparam int CLEAR_ONE_ROW_BIT = 16;
+  localparam int CLEAR_WHOLE_BANK_BIT = 17;
 
   typedef enum logic [1:0] {
     APB_IDLE,
@@ -192,7 +207,7 @@ module dct_cfg
       if (paddr >= WIN_CAL_A) begin
         target_bank = (paddr >= WIN_CAL_B);
         table_jet   = paddr[13];
-        if ((paddr < 16'hC000) && (table_word < 3'(APB_WORDS_PER_ROW))) begin
+        if ((paddr < WIN_TABLE_END) && (table_word < 3'(APB_WORDS_PER_ROW))) begin
           if (table_jet) begin
             if ({1'b0, paddr[12:5]} < 9'(JET_ROWS)) begin
               target = TARGET_TABLE;
@@ -203,7 +218,7 @@ module dct_cfg
             end
           end
         end
-      end else if ((paddr[15:8] == 8'h01) && (paddr[6:2] < 5'(PARAM_WORDS))) begin
+      end else if ((paddr[15:8] == REG_PARAM_A[15:8]) && (paddr[6:2] < 5'(PARAM_WORDS))) begin
         target = TARGET_PARAM;
         target_bank = paddr[7];
         param_index = 4'(paddr[5:2]);
@@ -335,12 +350,13 @@ module dct_cfg
   // Refuse ROLLBACK while the walk of a failed commit holds the table port. The
   // swap would put the walked bank in use, and the walk would then never end.
   assign rollback_ok = swapped && !dirty && !shadow_locked && lnk_cfg_locked && port_free;
-  assign clear_row = write_bits[16];
-  assign clear_bank = write_bits[17];
-  assign clear_ok = (clear_row != clear_bank) && (write_bits[13] != active_bank) &&
+  assign clear_row = write_bits[CLEAR_ONE_ROW_BIT];
+  assign clear_bank = write_bits[CLEAR_WHOLE_BANK_BIT];
+  assign clear_ok = (clear_row != clear_bank) && (write_bits[CLEAR_BANK_BIT] != active_bank) &&
       !shadow_in_use && !shadow_locked &&
-      (clear_bank || (write_bits[12] ? (write_bits[8:0] < 9'(JET_ROWS))
-                                      : (write_bits[8:0] < 9'(CAL_ROWS))));
+      (clear_bank || (write_bits[CLEAR_TABLE_BIT]
+                      ? (write_bits[CLEAR_ROW_W-1:0] < CLEAR_ROW_W'(JET_ROWS))
+                      : (write_bits[CLEAR_ROW_W-1:0] < CLEAR_ROW_W'(CAL_ROWS))));
 
   always_comb begin
     write_error = 1'b0;
@@ -355,12 +371,12 @@ module dct_cfg
             ((param_index == 4'(PAR_PHI_OFFSET)) && (merged_value[31:PHI_OFFSET_W] != '0));
       end
       TARGET_CFG_CTRL: begin
-        unique case (write_bits[2:0])
-          3'b001:  write_error = !commit_ok;
-          3'b010:  write_error = !cancel_ok;
-          3'b100:  write_error = !rollback_ok;
-          3'b000:  write_error = 1'b0;
-          default: write_error = 1'b1;
+        unique case (write_bits[CFG_COMMAND_W-1:0])
+          COMMAND_COMMIT:   write_error = !commit_ok;
+          COMMAND_CANCEL:   write_error = !cancel_ok;
+          COMMAND_ROLLBACK: write_error = !rollback_ok;
+          COMMAND_NONE:     write_error = 1'b0;
+          default:          write_error = 1'b1;
         endcase
       end
       TARGET_TABLE_CLEAR: write_error = !clear_ok;
@@ -375,11 +391,11 @@ module dct_cfg
        ((target == TARGET_TABLE_CLEAR) && pwrite && !write_error));
 
   assign cmd_commit = access && pwrite && (target == TARGET_CFG_CTRL) && !write_error &&
-      (write_bits[2:0] == 3'b001);
+      (write_bits[CFG_COMMAND_W-1:0] == COMMAND_COMMIT);
   assign cmd_cancel = access && pwrite && (target == TARGET_CFG_CTRL) && !write_error &&
-      (write_bits[2:0] == 3'b010);
+      (write_bits[CFG_COMMAND_W-1:0] == COMMAND_CANCEL);
   assign cmd_rollback = access && pwrite && (target == TARGET_CFG_CTRL) && !write_error &&
-      (write_bits[2:0] == 3'b100);
+      (write_bits[CFG_COMMAND_W-1:0] == COMMAND_ROLLBACK);
 
   // Port arbitration: APB first, the walk when the port is idle
   assign port_free = !req_q.valid;
@@ -446,7 +462,7 @@ module dct_cfg
     if (!rst_n) begin
       unit_req_q <= '0;
       unit_is_spy_q <= 1'b0;
-    end else begin
+    end else if (unit_request || unit_req_q.valid) begin
       unit_req_q.valid <= unit_request;
       if (unit_request) begin
         unit_req_q.write <= pwrite;
@@ -478,8 +494,8 @@ module dct_cfg
     apb_table_req.strb = pstrb;
     if (target == TARGET_TABLE_CLEAR) begin
       apb_table_req.op = clear_bank ? TBL_OP_BANK_CLEAR : TBL_OP_ROW_CLEAR;
-      apb_table_req.table_jet = write_bits[12];
-      apb_table_req.bank = write_bits[13];
+      apb_table_req.table_jet = write_bits[CLEAR_TABLE_BIT];
+      apb_table_req.bank = write_bits[CLEAR_BANK_BIT];
       apb_table_req.row = write_bits[7:0];
     end else begin
       apb_table_req.op = pwrite ? TBL_OP_WRITE : TBL_OP_READ;
@@ -561,13 +577,17 @@ module dct_cfg
   end
 
   // Link commands
+  logic link_command;
+
+  assign link_command = access && pwrite && (target == TARGET_LINK_CTRL);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resync_q <= 1'b0;
       force_lock_q <= 1'b0;
-    end else begin
-      resync_q <= access && pwrite && (target == TARGET_LINK_CTRL) && write_bits[0];
-      force_lock_q <= access && pwrite && (target == TARGET_LINK_CTRL) && write_bits[1];
+    end else if (link_command || resync_q || force_lock_q) begin
+      resync_q <= link_command && write_bits[LINK_RESYNC_BIT];
+      force_lock_q <= link_command && write_bits[LINK_FORCE_LOCK_BIT];
     end
   end
 

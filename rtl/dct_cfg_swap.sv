@@ -295,7 +295,7 @@ module dct_cfg_swap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
-    end else begin
+    end else if (result_update || result_valid_q) begin
       result_valid_q <= result_update;
     end
   end

@@ -413,7 +413,7 @@ module dct_spy_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_pending_q <= 1'b0;
-    end else begin
+    end else if (!records_idle_after || out_pending_q) begin
       out_pending_q <= !records_idle_after;
     end
   end
@@ -434,13 +434,15 @@ module dct_spy_ctrl
 
   // Events
   logic frozen_set;
+  logic event_strobe;
 
-  assign frozen_set = (capture_end && records_idle_after) || (draining_q && records_idle_after);
+  assign frozen_set   = (capture_end && records_idle_after) || (draining_q && records_idle_after);
+  assign event_strobe = trigger_take || frozen_set || play_done || play_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spy_mon_event <= '0;
-    end else begin
+    end else if (event_strobe || (spy_mon_event != '0)) begin
       spy_mon_event.triggered <= trigger_take;
       spy_mon_event.frozen <= frozen_set;
       spy_mon_event.playback_done <= play_done;
