@@ -20,4 +20,5 @@ rtl/check/dct_sum_chk.sv
 rtl/check/dct_cover.sv
 rtl/check/dct_spy_chk.sv
 rtl/check/dct_spy_ctrl_chk.sv
+rtl/check/dct_spy_ring_chk.sv
 rtl/check/dct_spy_cover.sv

@@ -2,7 +2,9 @@
 
 module dct_cfg_chk
   import dct_pkg::*;
-(
+#(
+    parameter int CORE = 16
+) (
     input logic clk,
     input logic rst_n,
     input logic psel,
@@ -65,9 +67,40 @@ module dct_cfg_chk
       cfg_cal_bank != active_bank
   ));
 
+  // Progress. The longest hold of the table port is a checksum walk, which reads
+  // in phases 0 to 7 only, and an APB transfer can wait for one walk before its
+  // own request. The margins cover the decoder pipeline, the phase 8 turns of a
+  // read of a bank in use and the hold of phase 8 at lock.
+  localparam int GRID = CORE + 2 * HALO;
+  localparam int WALK_ROWS = GRID * GRID / 4 + CORE * 8;
+  localparam int PORT_BOUND = WALK_ROWS * PHASES / DATA_PHASES + 64;
+  localparam int CLEAR_CYCLES = CORE * 4 + 2;
+  localparam int APB_BOUND = 2 * PORT_BOUND + CLEAR_CYCLES + 16;
+
+  int unsigned port_held_cycles;
+  int unsigned apb_wait_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_held_cycles <= 0;
+      apb_wait_cycles  <= 0;
+    end else begin
+      port_held_cycles <= (cfg_mem_req.valid && !mem_cfg_rsp.done) ? port_held_cycles + 1 : 0;
+      apb_wait_cycles  <= (psel && penable && !pready) ? apb_wait_cycles + 1 : 0;
+    end
+  end
+
+  a_port_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) port_held_cycles < PORT_BOUND);
+
+  a_apb_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_wait_cycles < APB_BOUND);
+
 endmodule
 
-bind dct_cfg dct_cfg_chk u_dct_cfg_chk (
+bind dct_cfg dct_cfg_chk #(
+    .CORE(CORE)
+) u_dct_cfg_chk (
     .clk(clk),
     .rst_n(rst_n),
     .psel(psel),
