@@ -8,11 +8,13 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 DEFAULT_TIMEOUT = 600
 TESTBENCH = re.compile(r"build/tb-\w+/Vdct_tb")
+COSTS = Path(__file__).resolve().parents[1] / "test_costs.tsv"
 
 
 def parse_manifest(path):
@@ -50,7 +52,27 @@ def with_coverage(command, name, data_dir):
     return TESTBENCH.sub(lambda match: f"{match.group()} +coverage={data}", command, count=1)
 
 
+def wait_with_usage(process, timeout):
+    """Wait for the process and return (exit code or None on time-out, CPU seconds of it and its children)."""
+    timed_out = threading.Event()
+
+    def kill():
+        timed_out.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, kill)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if timed_out.is_set() else process.returncode), cpu
+
+
 def run_test(test, log_dir):
+    """Returns (passed, reason, log path, wall seconds, CPU seconds)."""
     log_path = log_dir / f"{test['name']}.log"
     start = time.monotonic()
     with open(log_path, "w") as log:
@@ -61,20 +83,41 @@ def run_test(test, log_dir):
                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                        start_new_session=True)
         except OSError as error:
-            return False, f"cannot start ({error})", log_path, 0.0
-        try:
-            code = process.wait(timeout=test["timeout"])
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return False, f"timed out after {test['timeout']} s", log_path, \
-                time.monotonic() - start
+            return False, f"cannot start ({error})", log_path, 0.0, 0.0
+        code, cpu = wait_with_usage(process, test["timeout"])
     elapsed = time.monotonic() - start
+    if code is None:
+        return False, f"timed out after {test['timeout']} s", log_path, elapsed, cpu
     if code < 0:
-        return False, f"killed by signal {-code}", log_path, elapsed
+        return False, f"killed by signal {-code}", log_path, elapsed, cpu
     if code != 0:
-        return False, f"exit code {code}", log_path, elapsed
-    return True, "", log_path, elapsed
+        return False, f"exit code {code}", log_path, elapsed, cpu
+    return True, "", log_path, elapsed, cpu
+
+
+def read_costs(path):
+    """CPU seconds of each entry in an earlier run, from a list written by --write-costs."""
+    costs = {}
+    if not path.exists():
+        return costs
+    for text in path.read_text().splitlines():
+        fields = text.split("\t")
+        if text.startswith("#") or len(fields) != 2:
+            continue
+        try:
+            costs[fields[0]] = float(fields[1])
+        except ValueError:
+            continue
+    return costs
+
+
+def write_costs(path, tests, results):
+    lines = ["# CPU seconds of each entry of dv/tests.list in one run, written by",
+             "# dv/scripts/run_tests.py --write-costs. It only sets the order in which",
+             "# the entries start, longest first."]
+    for test, result in sorted(zip(tests, results), key=lambda pair: -pair[1][4]):
+        lines.append(f"{test['name']}\t{result[4]:.1f}")
+    Path(path).write_text("\n".join(lines) + "\n")
 
 
 def main():
@@ -85,6 +128,9 @@ def main():
     parser.add_argument("--only", nargs="*", help="run only these tests")
     parser.add_argument("--coverage-dir",
                         help="every top-level testbench writes its coverage data here, one file per test")
+    parser.add_argument("--costs", default=str(COSTS),
+                        help="CPU seconds of each entry from an earlier run, to start the longest first")
+    parser.add_argument("--write-costs", help="write the CPU seconds of each entry of this run here")
     args = parser.parse_args()
 
     try:
@@ -110,26 +156,39 @@ def main():
         for test in tests:
             test["command"] = with_coverage(test["command"], test["name"], args.coverage_dir)
 
+    # Longest first, so that the last entries to finish are short ones and every
+    # job stays busy to the end. An entry without a cost is new and may be long,
+    # so it counts as the longest.
+    costs = read_costs(Path(args.costs))
+    longest = max(costs.values(), default=0.0)
+    order = sorted(range(len(tests)), key=lambda index: -costs.get(tests[index]["name"], longest + 1))
+
     log_dir = Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, log_dir) for test in tests]
-        results = [future.result() for future in futures]
+        futures = {index: pool.submit(run_test, tests[index], log_dir) for index in order}
+        results = [futures[index].result() for index in range(len(tests))]
+    elapsed_all = time.monotonic() - start
+    if args.write_costs:
+        write_costs(args.write_costs, tests, results)
 
     passed = failed = known_failing = 0
-    for test, (ok, reason, log_path, elapsed) in zip(tests, results):
+    for test, (ok, reason, log_path, elapsed, cpu) in zip(tests, results):
         if ok:
             passed += 1
             note = " (listed as a known issue, now passing)" if test["known_issue"] else ""
-            print(f"PASS  {test['name']}  {elapsed:.1f} s{note}")
+            print(f"PASS  {test['name']}  {elapsed:.1f} s, CPU {cpu:.1f} s{note}")
         elif test["known_issue"]:
             known_failing += 1
             print(f"KNOWN {test['name']}  {reason}, known issue: {test['known_issue']}"
                   f"  log: {log_path}")
         else:
             failed += 1
-            print(f"FAIL  {test['name']}  {reason}  log: {log_path}")
+            print(f"FAIL  {test['name']}  {reason} ({elapsed:.1f} s, CPU {cpu:.1f} s)  log: {log_path}")
 
+    cpu_all = sum(result[4] for result in results)
+    print(f"time: {elapsed_all:.0f} s, CPU {cpu_all:.0f} s in {len(tests)} entries on {max(1, args.jobs)} jobs")
     print(f"known issues: {known_failing} failing as listed in README")
     print(f"test: {passed} passed, {failed} failed")
     return 1 if failed else 0
