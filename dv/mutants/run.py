@@ -6,13 +6,15 @@ import os
 import re
 import shlex
 import shutil
-import signal
 import subprocess
 import sys
 import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "scripts"))
+from run_tests import COSTS, read_costs, wait_with_usage  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -42,20 +44,18 @@ def child_environment():
     return env
 
 
-def run(command, cwd, log, timeout):
-    """Run a shell command in its own process group. Returns (exit code or None on time-out, seconds)."""
+def run(command, cwd, log, timeout, cpu=None):
+    """Run a shell command in its own process group. Returns (exit code or None on time-out, seconds).
+    The CPU seconds of the command and its children are added to cpu[0] if cpu is given."""
     start = time.monotonic()
     with open(log, "a") as out:
         out.write(f"$ {command}\n")
         out.flush()
         process = subprocess.Popen(["bash", "-c", command], cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    env=child_environment(), start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, seconds = wait_with_usage(process, timeout)
+    if cpu is not None:
+        cpu[0] += seconds
     return code, time.monotonic() - start
 
 
@@ -132,7 +132,7 @@ def prepare(copy, row):
     return note
 
 
-def prove(copy, row, jobs, timeout):
+def prove(copy, row, jobs, timeout, cpu):
     """Run the row's eqy proof of the copy against the product RTL. Returns (passed, detail)."""
     template = ROOT / "dv/mutants/equivalence" / f"{row['id']}.eqy"
     if not template.exists():
@@ -140,7 +140,7 @@ def prove(copy, row, jobs, timeout):
     script = copy / f"{row['id']}.eqy"
     script.write_text(template.read_text().replace("@GOLD@", str(ROOT / "rtl")).replace("@GATE@", str(copy / "rtl")))
     log = copy / "eqy.log"
-    code, seconds = run(f"eqy -f -j {jobs} -d eqy {script.name}", copy, log, timeout)
+    code, seconds = run(f"eqy -f -j {jobs} -d eqy {script.name}", copy, log, timeout, cpu)
     text = log.read_text(errors="replace")
     if code == 0 and "DONE (PASS, rc=0)" in text:
         return True, f"eqy proved it equivalent in {seconds:.0f} s"
@@ -168,12 +168,12 @@ def execute_baseline(logs, test, args, result):
         result.update(status="ERROR", detail=f"no test {test} in dv/tests.list, or no build step for it")
         return result
     with BASELINE_BUILD:
-        code, result["build"] = run(build, ROOT, logs / "build.log", args.build_timeout)
+        code, result["build"] = run(build, ROOT, logs / "build.log", args.build_timeout, result["cpu"])
     if code != 0:
         result.update(status="BUILD-TIMEOUT" if code is None else "NO-BUILD", detail=excerpt(logs / "build.log"))
         return result
     timeout = max(args.timeout, limit or 0)
-    code, result["time"] = run(command, ROOT, logs / "test.log", timeout)
+    code, result["time"] = run(command, ROOT, logs / "test.log", timeout, result["cpu"])
     if code is None:
         result.update(status="TIMEOUT", detail=f"no result in {timeout} s")
     else:
@@ -184,7 +184,8 @@ def execute_baseline(logs, test, args, result):
 def execute(job, args):
     name, row, test = job
     copy = WORK / name
-    result = {"name": name, "row": row, "test": test, "note": "", "build": 0.0, "time": 0.0, "detail": ""}
+    result = {"name": name, "row": row, "test": test, "note": "", "build": 0.0, "time": 0.0, "cpu": [0.0],
+              "detail": ""}
     if row is None:
         # The unchanged tree is the product itself, so its builds are shared with
         # make test. Its builds run one at a time because they share build/.
@@ -203,18 +204,18 @@ def execute(job, args):
 
     proof = None
     if row is not None and row["waiver"].startswith(EQUIVALENT):
-        proof = prove(copy, row, args.prove_jobs, args.prove_timeout)
+        proof = prove(copy, row, args.prove_jobs, args.prove_timeout, result["cpu"])
 
     build_log = copy / "build.log"
     test_log = copy / "test.log"
-    code, result["build"] = run(build, copy, build_log, args.build_timeout)
+    code, result["build"] = run(build, copy, build_log, args.build_timeout, result["cpu"])
     if code != 0:
         status = "BUILD-TIMEOUT" if code is None else "NO-BUILD"
         result.update(status=status, detail=excerpt(build_log))
         return result
 
     timeout = max(args.timeout, limit or 0)
-    code, result["time"] = run(command, copy, test_log, timeout)
+    code, result["time"] = run(command, copy, test_log, timeout, result["cpu"])
     if code is None:
         result.update(status="TIMEOUT", detail=f"no result in {timeout} s")
     elif row is None:
@@ -261,11 +262,14 @@ def main():
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
 
     # Every test runs on the unchanged tree too, so that a test that already fails kills nothing.
-    # Rows with a proof go first, because eqy takes longest.
-    selected.sort(key=lambda row: not row["waiver"].startswith(EQUIVALENT))
+    # Rows with a proof go first, because eqy takes longest, and then the rows of the
+    # longest tests, so that the last jobs to finish are short ones.
+    costs = read_costs(COSTS)
+    selected.sort(key=lambda row: (not row["waiver"].startswith(EQUIVALENT), -costs.get(row["test"], 0.0)))
     jobs = [(row["id"], row, row["test"]) for row in selected]
     if not args.no_baseline:
-        jobs = [(f"baseline-{test}", None, test) for test in sorted({row["test"] for row in selected})] + jobs
+        tests = sorted({row["test"] for row in selected}, key=lambda test: -costs.get(test, 0.0))
+        jobs = [(f"baseline-{test}", None, test) for test in tests] + jobs
 
     WORK.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
@@ -276,7 +280,7 @@ def main():
     # Report
     counts = {}
     with open(WORK / "results.tsv", "w") as table:
-        table.write("id\ttest\tstatus\tbuild_s\ttest_s\tdetail\n")
+        table.write("id\ttest\tstatus\tbuild_s\ttest_s\tcpu_s\tdetail\n")
         for result in results:
             row = result["row"]
             status = result["status"]
@@ -284,11 +288,11 @@ def main():
             where = f"{row['file']}:{row['line']}" if row else "unchanged tree"
             note = f" ({result['note']})" if result["note"] else ""
             print(f"{result['name']:22} {status:9} {result['test']:12} {where}{note}  "
-                  f"build {result['build']:.0f} s, test {result['time']:.0f} s")
+                  f"build {result['build']:.0f} s, test {result['time']:.0f} s, CPU {result['cpu'][0]:.0f} s")
             if result["detail"]:
                 print(f"{'':22} {result['detail']}")
             table.write(f"{result['name']}\t{result['test']}\t{status}\t{result['build']:.0f}\t"
-                        f"{result['time']:.0f}\t{result['detail']}\n")
+                        f"{result['time']:.0f}\t{result['cpu'][0]:.0f}\t{result['detail']}\n")
             if row is None and status != "PASS":
                 problems.append(f"{result['test']} does not pass on the unchanged tree ({status})")
             elif row is not None and status == "SURVIVED" and not row["waiver"].strip():
@@ -308,7 +312,8 @@ def main():
                            for result in mutants)
     other = len(mutants) - killed - survived - equivalent
     print(f"mutants: {len(mutants)} run, {killed} killed, {equivalent} proved equivalent, {survived} survived "
-          f"({waived_survivors} waived), {other} without a result, in {elapsed / 60:.1f} min")
+          f"({waived_survivors} waived), {other} without a result, in {elapsed / 60:.1f} min, "
+          f"CPU {sum(result['cpu'][0] for result in results):.0f} s")
     for problem in problems:
         print(f"mutants: {problem}")
     sys.exit(1 if problems else 0)
