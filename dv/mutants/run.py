@@ -156,12 +156,33 @@ def excerpt(log):
 
 
 BASELINE_BUILD = threading.Lock()
+TEST_RESULTS = ROOT / "build/test/results.tsv"
+
+
+def passed_in_make_test(test):
+    """True if the last make test passed the entry and no file of the tree changed after that run began."""
+    if not TEST_RESULTS.exists():
+        return False
+    lines = TEST_RESULTS.read_text().splitlines()
+    if not lines or not lines[0].startswith("# started "):
+        return False
+    started = float(lines[0].split()[2])
+    sources = [ROOT / "Makefile"] + [path for folder in ("rtl", "dv", "sw") for path in (ROOT / folder).rglob("*")]
+    if any(path.is_file() and "__pycache__" not in path.parts and path.stat().st_mtime >= started
+           for path in sources):
+        return False
+    return any(line.split("\t")[:2] == [test, "PASS"] for line in lines[1:])
 
 
 def execute_baseline(logs, test, args, result):
     if logs.exists():
         shutil.rmtree(logs)
     logs.mkdir(parents=True)
+    # The unchanged tree is what make test has just run, so its verdict stands
+    # for the baseline and the test is not run a second time.
+    if passed_in_make_test(test):
+        result.update(status="PASS", detail="passed in make test on this tree")
+        return result
     command, limit = test_command(ROOT, test)
     build = command and build_command(ROOT, command, args.baseline_build_jobs)
     if not command or not build:

@@ -111,6 +111,14 @@ def read_costs(path):
     return costs
 
 
+def write_results(path, started, tests, results):
+    """Verdict, wall and CPU seconds of every entry, after the wall-clock time at which the run started."""
+    lines = [f"# started {started:.0f}"]
+    for test, (ok, reason, _, elapsed, cpu) in zip(tests, results):
+        lines.append(f"{test['name']}\t{'PASS' if ok else 'FAIL'}\t{elapsed:.1f}\t{cpu:.1f}")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
 def write_costs(path, tests, results):
     lines = ["# CPU seconds of each entry of dv/tests.list in one run, written by",
              "# dv/scripts/run_tests.py --write-costs. It only sets the order in which",
@@ -165,11 +173,13 @@ def main():
 
     log_dir = Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
+    started = time.time()
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {index: pool.submit(run_test, tests[index], log_dir) for index in order}
         results = [futures[index].result() for index in range(len(tests))]
     elapsed_all = time.monotonic() - start
+    write_results(log_dir / "results.tsv", started, tests, results)
     if args.write_costs:
         write_costs(args.write_costs, tests, results)
 
