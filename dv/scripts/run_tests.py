@@ -120,7 +120,7 @@ def write_results(path, started, tests, results):
 
 
 def write_costs(path, tests, results):
-    lines = ["# CPU seconds of each entry of dv/tests.list in one run, written by",
+    lines = ["# CPU seconds of each entry of dv/tests.list, written by",
              "# dv/scripts/run_tests.py --write-costs. It only sets the order in which",
              "# the entries start, longest first."]
     for test, result in sorted(zip(tests, results), key=lambda pair: -pair[1][4]):
