@@ -222,6 +222,79 @@ Counting coverage makes a top-level test about a third slower and a testbench
 build about 40% dearer, which is much less than building the three
 testbenches again and running every top-level test a second time.
 
+#### Where the CPU time goes
+
+The figures below are CPU time (user and system) on the 8-core development
+machine while two layouts and other builds ran beside them, with the load
+average between 25 and 50 and the memory at times short. Under that load the
+same work costs more CPU time than on a quiet machine (two runs of one test
+took 0.1 s and 43 s of system time), so they are good for shares and
+comparisons and too high as absolute figures. They were taken on commit
+7dace81 with `JOBS=2` and an empty `build/`, and the whole `.ci/run` was not
+run.
+
+| Part | Command | CPU time |
+| --- | --- | ---: |
+| Every testbench build of `make test` (three top-level, nine unit), empty compiler cache | `make -k -j2 JOBS=2 test-bins` | 1,894 s |
+| Verilator alone, top-level builds full, lite and CORE 8 | the same, `verilate.log` | 60 s, 55 s, 31 s |
+| Testbench and model C++ of one top-level build at `-O2`, 21 files | `g++` file by file | 91 s |
+| 22 unit entries of `dv/tests.list` | `run_tests.py --only ...` | 510 s |
+| 98 top-level entries | `run_tests.py --only ... --coverage-dir ...` | 4,052 s |
+| 16 spy entries among them | the same | 2,712 s |
+| `make formal`, 12 proofs | `make formal` | 1,085 s |
+| One top-level mutant with its baseline, warm compiler cache | `make mutants MUTANT_IDS=m27 JOBS=2` | 65 s |
+
+The full-build entries took 2,508 s of the top-level time, the CORE 8 entries
+1,311 s and the lite entries 239 s. The spy tests read the rings back through
+the APB window, and the full build simulates a few hundred cycles a second,
+so the three full-build capture tests alone took 994 s. The longest unit entries
+are `mem_upsets_core8` (106 s), `mem_core16` (95 s) and `codec_python` (75 s).
+Every entry's figure is in `dv/test_costs.tsv`.
+
+The proofs took, in seconds of process time as SymbiYosys reports it: codec
+`single` 24, `symbol` 28, `reach` 33, `encode` 41, `update` 43, `double` 92
+and `two_symbols` 199, swap `prove` 15 and `reach` 73, align `reach` 2,
+`two_lanes` 178 and `three_lanes` 761.
+
+A profile of `top_random` (perf, CORE 8 and full build) puts 85% to 90% of
+the time in the Verilated design, 6% to 7% in the model's row decoder and
+3% in Verilator's checks of whether assertions are on, and the rest of the
+model and the testbench under 3%. So the CPU time of the tests is nearly all
+simulation of the design, and there is little to gain in the testbench. A
+word-wise field access in the model's codec did not change the CPU time of
+`top_random` on the full build (21.3 s before and after), and it was not
+kept.
+
+The runners now report what each part costs and schedule by it:
+
+- `run_tests.py` prints the wall and CPU time of every entry and of the whole
+  run, writes them to `build/test/results.tsv`, and starts the entries in the
+  order of `dv/test_costs.tsv`, longest first. An entry missing from that list
+  counts as the longest. After a change that moves an entry's cost a lot, the
+  list is written again with `python3 dv/scripts/run_tests.py dv/tests.list
+  --jobs 2 --write-costs dv/test_costs.tsv`.
+- `dv/mutants/run.py` prints the CPU time of every row and of the whole run
+  and starts the rows of the longest tests first.
+- A mutant baseline takes the verdict of `make test` for its test when no file
+  of the tree has changed since that run began, so the ten baseline tests
+  (180 s of CPU time) no longer run twice in CI. Run on its own, `make
+  mutants` still runs them.
+
+Replayed on the measured costs, starting the longest entries first shortens
+the entries of `make test` by only 4 s on two jobs (2,284 s against 2,288 s
+in the order of the list) and by 56 s on four, because enough short entries
+already followed the long ones in the list. The whole run is still about 10,000 s of CPU
+time on this machine (test 6,461 s and formal 1,085 s measured here, lint and
+elab 384 s and mutants 1,900 s to 3,200 s in the last clean-clone runs), which
+is over 80 minutes on two cores, so the 55-minute aim is not met.
+
+Two build options were measured and not taken:
+
+| Option | Measured | Result |
+| --- | --- | --- |
+| Generated C++ at `-O2` instead of `-O1` | three CORE 8 files of 1.0 to 1.5 MB | 35.5 s against 19.1 s of compile time; simulation speed not measured |
+| Verilator `-fno-inline` for the CORE 8 testbench | build and `top_random_core8` | 29 MB of C++ in 430 files against 39 MB in 59; 551 s of build time on the loaded machine, with no same-day figure of the inlined build to set beside it; the run took 10.5 s against 11.0 s with the same frames, but 66 of 4,598 coverage points changed between hit and missed, which needs a full coverage run before it can be used |
+
 ## Measured results
 
 | Figure | Target | Result | Measured by |
