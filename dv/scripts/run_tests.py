@@ -58,7 +58,10 @@ def wait_with_usage(process, timeout):
 
     def kill():
         timed_out.set()
-        os.killpg(process.pid, signal.SIGKILL)
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
 
     timer = threading.Timer(timeout, kill)
     timer.start()
@@ -113,7 +116,7 @@ def read_costs(path):
 
 def write_results(path, started, tests, results):
     """Verdict, wall and CPU seconds of every entry, after the wall-clock time at which the run started."""
-    lines = [f"# started {started:.0f}"]
+    lines = [f"# started {started:.3f}"]
     for test, (ok, reason, _, elapsed, cpu) in zip(tests, results):
         lines.append(f"{test['name']}\t{'PASS' if ok else 'FAIL'}\t{elapsed:.1f}\t{cpu:.1f}")
     Path(path).write_text("\n".join(lines) + "\n")
