@@ -355,6 +355,11 @@ resync finish and are output, and no later crossing is. The BCN and ORBIT
 registers keep the values of the last processed crossing. A pending commit or rollback fails with result RESYNC. The
 aligner then locks again as after reset.
 
+A RESYNC write with access cycle ``a`` also discards a BC0 event that would
+lock the block in cycle ``a + 1``. If that event used a pending
+``FORCE_LOCK``, the ``FORCE_LOCK`` is used up with it and reads 0, so
+software that needs it sets it again after the resync.
+
 Calibration
 -----------
 
@@ -865,9 +870,11 @@ The spy registers exist only when ``SPY_EN`` is 1 and are described in
 CFG_STATUS fields: [0] ACTIVE (active bank), [1] BUSY (a commit is walking or
 armed), [2] ARMED, [3] ROLLBACK_PENDING, [4] SHADOW_IN_USE (the old bank is
 still draining), [5] CONFIGURED (the active bank was made active by a commit),
-[6] DIRTY (the shadow was written or cleared since the last swap), [7]
-CLEARING (a bank clear is running), [11:8] RESULT of the last commit or
-rollback, [23:16] EPOCH of the active bank.
+[6] DIRTY (the shadow was written or cleared since the last swap), [11:8]
+RESULT of the last commit or rollback, [23:16] EPOCH of the active bank. Bit
+[7] reads 0. A bank clear holds ``pready`` of the write that started it, and
+every transfer waits for the clear after reset, so no read could see a clear
+running.
 
 .. list-table:: Commit results
    :header-rows: 1

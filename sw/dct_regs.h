@@ -133,7 +133,6 @@
 #define DCT_CFG_STATUS_SHADOW_IN_USE    (1u << 4)
 #define DCT_CFG_STATUS_CONFIGURED       (1u << 5)
 #define DCT_CFG_STATUS_DIRTY            (1u << 6)
-#define DCT_CFG_STATUS_CLEARING         (1u << 7)
 #define DCT_CFG_STATUS_RESULT(v) (((v) >> 8) & 0xFu)
 #define DCT_CFG_STATUS_EPOCH(v) (((v) >> 16) & 0xFFu)
 

@@ -510,7 +510,6 @@ void test_mon_memory(Bench& bench) {
     wait_drain(bench);
     bench.expect_write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_BANK | (active ? DCT_TABLE_CLEAR_BANK_B : 0), false,
                        "BANK clear of the old active bank");
-    bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_CLEARING); }, 9 * 40, "the bank clear");
   }
   for (int i = 0; i < 60; ++i) bench.read(static_cast<uint16_t>(DCT_REG_MON_LANE_CRC + 4 * pick(rng, 0, 45)));
   bench.run_crossings(crossings(bench, 10));
