@@ -104,6 +104,7 @@ void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);
   sram_row(sram, index) = codec::encode(data);
+  upset_[sram][index] = false;
   mon_.end_exposure(sram, index, now_, false);
   awaiting_.erase({sram, index});
   episodes_.erase({sram, index});
@@ -235,8 +236,10 @@ void DctModel::phase0_tick() {
     }
 
     pending->tagged = true;
+    // Only a crossing tagged from the target on can belong to either bank.
+    // Before the swap pre_swap_ still holds the previous swap.
     pending->banks = {bank_.active};
-    if (commit_uncertain_) pending->banks.push_back(pre_swap_.active);
+    if (commit_uncertain_ && commit_ != CommitState::kArmed) pending->banks.push_back(pre_swap_.active);
     cal_bcn_ = crossing.bcn;
     cal_orbit_ = crossing.orbit;
 

@@ -448,7 +448,8 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
       return written();
 
     case DCT_SPY_CTRL_TRIGGER:
-      if (!spy.armed || spy.triggered) return refused();
+      // an event trigger of this same cycle is the same trigger, not an earlier one
+      if (!spy.armed || (spy.triggered && spy.trigger_cycle < t)) return refused();
       spy_trigger(spy, t);
       return written();
 

@@ -275,6 +275,42 @@ ApbSeen Bench::release_reset_with_access(uint16_t addr, bool write, uint32_t dat
   return seen;
 }
 
+ApbSeen Bench::apb_through_reset(uint16_t addr, bool write, uint32_t data, uint64_t before_reset, uint64_t low_cycles,
+                                 uint64_t& ready) {
+  apb_addr_ = addr;
+  apb_write_ = write;
+  apb_data_ = data;
+  apb_strb_ = 0xF;
+  first_access_at_ = 0;
+  first_access_ = true;
+  apb_state_ = ApbState::kSetup;
+  apb_start_ = cycle_;
+  for (uint64_t i = 0; i < before_reset && apb_state_ != ApbState::kDone; ++i) step();
+  if (apb_state_ == ApbState::kDone) error("transfer completed before the reset it was meant to meet");
+
+  // rst_n falls with psel and penable held, and the spy hears of nothing until A + 1 = D + 1
+  ApbState held = apb_state_ == ApbState::kDone ? ApbState::kSetup : apb_state_;
+  assert_reset();
+  apb_state_ = held;
+  first_access_at_ = UINT64_MAX;
+  for (uint64_t i = 0; i < low_cycles; ++i) {
+    step();
+    if (top_->out_valid) error("out_valid high during reset");
+  }
+  uint64_t release = cycle_;
+  release_reset();
+  first_access_at_ = clear_end_;
+  if (apb_state_ == ApbState::kAccess) model_.apb_access(clear_end_ - model_base_);
+  if (!run_until([&] { return apb_state_ == ApbState::kDone; }, kApbLimit, "APB transfer held through reset")) {
+    std::printf("ERROR: APB port hung, stopping\n");
+    std::exit(1);
+  }
+  apb_state_ = ApbState::kIdle;
+  first_access_at_ = 0;
+  ready = apb_start_ + apb_seen_.cycles - release;
+  return apb_seen_;
+}
+
 uint64_t Bench::apb_wait_states(uint16_t addr) const {
   if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) return 4;
   if (!(addr & 3u) && spy_window(addr) && model_.spy_built()) return 5;

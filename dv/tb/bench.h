@@ -69,6 +69,11 @@ class Bench {
   // rst_n high from the next edge on, which is cycle 0 of the reset timing
   void release_reset();
   ApbSeen release_reset_with_access(uint16_t addr, bool write, uint32_t data);
+  // A transfer set up before_reset cycles before rst_n falls and held through
+  // low_cycles of reset and the release. Returns with ready set to its pready
+  // cycle counted from cycle 0 of the release.
+  ApbSeen apb_through_reset(uint16_t addr, bool write, uint32_t data, uint64_t before_reset, uint64_t low_cycles,
+                            uint64_t& ready);
   // cycle D of the last release, in which the post-reset clear is done
   uint64_t clear_end() const { return clear_end_; }
   // wait states of a register, monitor or spy window access

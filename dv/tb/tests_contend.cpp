@@ -1,0 +1,663 @@
+// Requests that meet on one resource, placed in the same cycle and on either side of it
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "scenario.h"
+#include "stimulus.h"
+
+namespace tb {
+
+namespace {
+
+// Timing of the specification. Lane 0 runs at skew 0 in every test here, so
+// crossing k is at the alignment point from R_k, and its phase 0 is R_k + 10.
+uint64_t phase0(Bench& bench, uint64_t crossing) { return bench.crossing_phase0(crossing); }
+uint64_t read_point(Bench& bench, uint64_t crossing) { return bench.crossing_phase0(crossing) - 10; }
+int phase_of(Bench& bench, uint64_t cycle) { return static_cast<int>((cycle - bench.crossing_phase0(0)) % 9); }
+
+// Crossing in calibration in a cycle
+uint64_t calibrating(Bench& bench, uint64_t cycle) { return (cycle - bench.crossing_phase0(0)) / 9; }
+
+// First crossing from this one on with the given lane BCN
+uint64_t crossing_with_bcn(Bench& bench, uint64_t from, uint32_t bcn) {
+  while (bench.lanes().bcn(from) != bcn) ++from;
+  return from;
+}
+
+void traffic(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 8, 4); });
+}
+
+void lock(Bench& bench) {
+  traffic(bench);
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+}
+
+// Orbit of a coming crossing, from the ORBIT register read in mid-crossing
+uint32_t orbit_of(Bench& bench, uint64_t crossing) {
+  uint64_t access = bench.cycle() + 2;
+  while (phase_of(bench, access) != 4) ++access;
+  uint64_t now = calibrating(bench, access);
+  uint32_t orbit = bench.apb_at(access, DCT_REG_ORBIT, false).rdata;
+  if (crossing < now) bench.error("orbit asked for a past crossing");
+  for (uint64_t k = now + 1; k <= crossing; ++k) {
+    if (bench.lanes().bcn(k) == 0) orbit = (orbit + 1) & 0xFFFFFF;
+  }
+  return orbit;
+}
+
+// Checksum walk from its grant G, with the shadow free and nothing else on the port
+struct Walk {
+  uint64_t first = 0;  // I_0
+  uint64_t last = 0;   // I_L
+  uint64_t check = 0;  // Q
+};
+
+Walk walk_from_grant(Bench& bench, uint64_t grant) {
+  Walk walk;
+  walk.first = grant + 2;
+  while (phase_of(bench, walk.first) == 8) ++walk.first;
+  uint64_t reads = static_cast<uint64_t>(bench.grid() * bench.grid() / 4 + bench.core() * 8);
+  uint64_t phase = static_cast<uint64_t>(phase_of(bench, walk.first));
+  walk.last = walk.first + (reads - 1) + (phase + reads - 1) / 8;
+  walk.check = walk.last + 15;
+  return walk;
+}
+
+// Bank of the output frame built from a crossing, -1 when none was seen
+int frame_bank(Bench& bench, uint64_t crossing) {
+  uint64_t start = read_point(bench, crossing) + 8 + 72;
+  for (const auto& frame : bench.seen_frames()) {
+    if (frame.cycle == start) return static_cast<int>((frame.words.lane0[0] >> 4) & 1u);
+  }
+  return -1;
+}
+
+bool frame_played(Bench& bench, uint64_t crossing) {
+  uint64_t start = read_point(bench, crossing) + 8 + 72;
+  for (const auto& frame : bench.seen_frames()) {
+    if (frame.cycle == start) return ((frame.words.lane0[0] >> 2) & 1u) != 0;
+  }
+  return false;
+}
+
+void wait_shadow_free(Bench& bench) {
+  bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the shadow to drain");
+}
+
+std::string status_text(uint32_t status) { return "CFG_STATUS 0x" + hex(status).substr(8); }
+
+// Fill the shadow with a new epoch and write its checksum and a target orbit
+void prepare_commit(Bench& bench, uint32_t epoch, uint32_t target, bool good_crc = true) {
+  int shadow = bench.shadow_bank();
+  bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH), epoch, false, "shadow EPOCH");
+  bool ue = false;
+  uint32_t crc = bench.model().walk_crc(shadow, ue);
+  if (!good_crc) crc ^= 1u << pick(bench.rng(), 0, 31);
+  bench.expect_write(DCT_REG_COMMIT_CRC, crc, false, "COMMIT_CRC");
+  bench.expect_write(DCT_REG_COMMIT_ORBIT, target, false, "COMMIT_ORBIT");
+}
+
+// The check cycle Q of a commit against the decision point of its target
+//
+// The target is the BC0 crossing s, so the decision point is the phase 8 in
+// P0_s - 1. The COMMIT is placed so that Q falls d cycles from there. With
+// Q at or before the decision point the commit arms and swaps at s; with Q in
+// phase 0 of s or later, O is already the target orbit and the commit fails
+// with PAST. Q can never fall in a phase 5, so d runs from -2 to 2.
+void test_check_decision(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()));
+  uint32_t epoch = 0x40;
+  for (int d = -2; d <= 2; ++d) {
+    wait_shadow_free(bench);
+    int active = bench.model().active_bank();
+    int shadow = bench.shadow_bank();
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 24, 0);
+    uint32_t target = orbit_of(bench, s);
+    prepare_commit(bench, ++epoch, target);
+
+    uint64_t decision = phase0(bench, s) - 1;
+    uint64_t access = bench.cycle() + 2;
+    Walk walk;
+    for (;; ++access) {
+      walk = walk_from_grant(bench, access + 2);
+      if (walk.check + 2 >= decision + static_cast<uint64_t>(d + 2)) break;
+    }
+    if (walk.check + 2 != decision + static_cast<uint64_t>(d + 2)) {
+      bench.error("no COMMIT access gives Q at decision point " + std::to_string(d));
+      continue;
+    }
+    ApbSeen seen = bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+    if (seen.slverr) bench.error("COMMIT refused");
+    bench.note("Q at decision point " + std::to_string(d) + ": COMMIT access " + std::to_string(access) + ", Q " +
+               std::to_string(walk.check) + ", P0_s " + std::to_string(decision + 1));
+
+    uint32_t before = bench.apb_at(walk.check - 2, DCT_REG_CFG_STATUS, false).rdata;
+    uint32_t after = bench.apb_at(walk.check + 1, DCT_REG_CFG_STATUS, false).rdata;
+    uint32_t settled = bench.apb_at(walk.check + 4, DCT_REG_CFG_STATUS, false).rdata;
+    std::string where = " with Q at decision point " + std::to_string(d);
+    if ((before & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) != DCT_CFG_STATUS_BUSY)
+      bench.error("walk not running in Q - 2" + where + ", " + status_text(before));
+    if (d <= 0) {
+      if ((after & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) != (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED))
+        bench.error("commit not armed in Q + 1" + where + ", " + status_text(after));
+      if ((settled & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) || DCT_CFG_STATUS_RESULT(settled) != DCT_RESULT_OK ||
+          (settled & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(shadow) || DCT_CFG_STATUS_EPOCH(settled) != epoch)
+        bench.error("no swap at the target" + where + ", " + status_text(settled));
+    } else {
+      if ((after & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(after) != DCT_RESULT_PAST)
+        bench.error("commit not PAST in Q + 1" + where + ", " + status_text(after));
+      if ((settled & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(active))
+        bench.error("banks swapped by a PAST commit" + where);
+    }
+    bench.model().walk_done();
+
+    bench.run_until([&] { return bench.cycle() > read_point(bench, s + 1) + 90; }, 9 * 40, "the target frame");
+    int before_bank = frame_bank(bench, s - 1);
+    int target_bank = frame_bank(bench, s);
+    int want = d <= 0 ? shadow : active;
+    if (before_bank != active || target_bank != want)
+      bench.error("frames around the target" + where + ": banks " + std::to_string(before_bank) + " and " +
+                  std::to_string(target_bank) + ", expected " + std::to_string(active) + " and " +
+                  std::to_string(want));
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// CANCEL, or a resync, meeting the swap of an armed commit or a pending rollback
+//
+// The swap of crossing s is decided in the phase 8 in P0_s - 1 and shows in
+// CFG_STATUS from P0_s + 1. A CANCEL with access up to P0_s - 2 fails the
+// commit, and one from P0_s + 1 finds nothing pending. The interface
+// specification does not say which wins for a CANCEL with access P0_s - 1 or
+// P0_s, so there the test only asks that the response, the result and the
+// frames agree with each other.
+enum class Stop { kCommitCancel, kRollbackCancel, kCommitResync };
+
+void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
+  lock(bench);
+  // two commits, so that either bank is configured and a rollback may follow
+  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()));
+  uint32_t epoch = 0x60;
+  for (int offset : offsets) {
+    wait_shadow_free(bench);
+    int active = bench.model().active_bank();
+    int shadow = bench.shadow_bank();
+    uint64_t s = 0;
+    if (kind == Stop::kRollbackCancel) {
+      // ROLLBACK in mid-orbit, swapping at the next BC0 crossing
+      s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 8, 0);
+      bench.apb_at(phase0(bench, s) - 9 * 4 + 3, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+      if (!(bench.status() & DCT_CFG_STATUS_ROLLBACK_PENDING)) bench.error("ROLLBACK not pending");
+    } else {
+      s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 24, 0);
+      prepare_commit(bench, ++epoch, orbit_of(bench, s));
+      bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+      bench.run_until([&] { return (bench.status() & DCT_CFG_STATUS_ARMED) != 0; }, 9 * 24, "the commit to arm");
+      bench.model().walk_done();
+      if (bench.cycle() + 9 > phase0(bench, s)) bench.error("commit armed too late for the test");
+    }
+
+    uint64_t access = phase0(bench, s) + static_cast<uint64_t>(offset + 100) - 100;
+    bool refused;
+    if (kind == Stop::kCommitResync) {
+      refused = bench.apb_at(access, DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC).slverr;
+      if (refused) bench.error("RESYNC refused");
+    } else {
+      refused = bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_CANCEL).slverr;
+    }
+    uint32_t settled = bench.apb_at(phase0(bench, s) + 12, DCT_REG_CFG_STATUS, false).rdata;
+    bench.run_until([&] { return bench.cycle() > read_point(bench, s) + 90; }, 9 * 40, "the frame of crossing s");
+    int bank = frame_bank(bench, s);
+    uint32_t result = DCT_CFG_STATUS_RESULT(settled);
+    bool swapped = (settled & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(active);
+    uint32_t ok = kind == Stop::kRollbackCancel ? DCT_RESULT_ROLLBACK : DCT_RESULT_OK;
+    uint32_t failed = kind == Stop::kCommitResync ? DCT_RESULT_RESYNC : DCT_RESULT_CANCELLED;
+    const char* names[] = {"CANCEL of a commit", "CANCEL of a rollback", "RESYNC of a commit"};
+    std::string what = std::string(names[static_cast<int>(kind)]) + " with access P0_s";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    bench.note(what + ": " + (refused ? "refused" : "accepted") + ", result " + std::to_string(result) +
+               (swapped ? ", swapped" : ", not swapped") + ", frame of s in bank " + std::to_string(bank));
+
+    // firm outcomes: the last decision cycle of the stop before the swap is P0_s - 2
+    int decided = kind == Stop::kCommitResync ? offset + 2 : offset;
+    bool early = decided <= -2;
+    bool late = kind == Stop::kCommitResync ? offset >= 0 : offset >= 1;
+    if (early && (refused || swapped || result != failed))
+      bench.error(what + " must stop it: " + status_text(settled));
+    if (late && (!refused || !swapped || result != ok) && kind != Stop::kCommitResync)
+      bench.error(what + " must find the swap done: " + (refused ? "refused, " : "accepted, ") + status_text(settled));
+    if (late && kind == Stop::kCommitResync && (!swapped || result != ok))
+      bench.error(what + " must find the swap done: " + status_text(settled));
+    // every outcome agrees with itself
+    if (swapped != (result == ok)) bench.error(what + ": result and active bank disagree, " + status_text(settled));
+    if (kind != Stop::kCommitResync && refused == (result == failed))
+      bench.error(what + ": response and result disagree, " + status_text(settled));
+    if (bank >= 0 && bank != (swapped ? shadow : active))
+      bench.error(what + ": frame of crossing s in bank " + std::to_string(bank));
+    if (kind == Stop::kCommitResync) {
+      bench.wait_lock(3 * kOrbit);
+      bench.run_crossings(4);
+    }
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+void test_cancel_commit_swap(Bench& bench) { stop_at_swap(bench, Stop::kCommitCancel, {-3, -2, -1, 0, 1}); }
+void test_cancel_rollback_swap(Bench& bench) { stop_at_swap(bench, Stop::kRollbackCancel, {-3, -2, -1, 0, 1}); }
+// The cycles between, where the specification leaves the outcome open, have an entry of their own
+void test_resync_commit_swap(Bench& bench) { stop_at_swap(bench, Stop::kCommitResync, {-5, -4, 0, 1}); }
+void test_resync_commit_swap_open(Bench& bench) { stop_at_swap(bench, Stop::kCommitResync, {-3, -2, -1}); }
+
+// ROLLBACK accepted around the phase 0 of a BC0 crossing b
+//
+// ROLLBACK swaps at the next crossing with BCN 0. One completed by P0_b - 2
+// swaps at b, and one with access P0_b + 1 or later waits an orbit. The
+// specification does not name the last cycle that still reaches b, so the
+// accesses P0_b - 2 to P0_b only have to swap at b or one orbit later.
+void test_rollback_bc0(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()));
+  for (int offset = -4; offset <= 1; ++offset) {
+    wait_shadow_free(bench);
+    int active = bench.model().active_bank();
+    uint64_t b = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 3, 0);
+    uint64_t access = phase0(bench, b) + static_cast<uint64_t>(offset + 100) - 100;
+    if (bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK).slverr) {
+      bench.error("ROLLBACK refused");
+      continue;
+    }
+    uint64_t next = crossing_with_bcn(bench, b + 1, 0);
+    bench.run_until([&] { return bench.cycle() > read_point(bench, next) + 90; }, 9 * 40, "the next BC0 frame");
+    int at_b = frame_bank(bench, b);
+    int at_next = frame_bank(bench, next);
+    std::string what = "ROLLBACK with access P0_b";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    bench.note(what + ": BC0 frames in banks " + std::to_string(at_b) + " and " + std::to_string(at_next));
+    bool at_first = at_b == 1 - active;
+    if (at_next != 1 - active) bench.error(what + ": no swap by the following BC0");
+    if (offset <= -3 && !at_first) bench.error(what + ": swap not at the first BC0");
+    if (offset >= 1 && at_first) bench.error(what + ": swap at a BC0 whose phase 0 came before the access");
+    uint32_t status = bench.status();
+    if (DCT_CFG_STATUS_RESULT(status) != DCT_RESULT_ROLLBACK || (status & DCT_CFG_STATUS_ROLLBACK_PENDING))
+      bench.error(what + ": " + status_text(status));
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// A second COMMIT meeting the walk of a cancelled one on the table port
+//
+// The walk of the cancelled commit keeps the port to I_L + 5, so the walk of
+// the next commit is granted in G = max(C + 1, I_L + 6). A wrong checksum makes
+// that commit end with MISMATCH from its own Q + 1.
+void test_walk_recommit(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()));
+  const int offsets[] = {-1000, 3, 4, 5, 6, 7};
+  uint32_t epoch = 0x20;
+  for (int offset : offsets) {
+    wait_shadow_free(bench);
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 60, 0);
+    prepare_commit(bench, ++epoch, orbit_of(bench, s));
+    uint64_t start = phase0(bench, calibrating(bench, bench.cycle()) + 2) + 3;
+    if (bench.apb_at(start, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT).slverr) bench.error("first COMMIT refused");
+    Walk first = walk_from_grant(bench, start + 2);
+    if (bench.apb_at(first.first + 2, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_CANCEL).slverr)
+      bench.error("CANCEL refused");
+    bool ue = false;
+    uint32_t crc = bench.model().walk_crc(bench.shadow_bank(), ue) ^ 0x100u;
+    bench.expect_write(DCT_REG_COMMIT_CRC, crc, false, "wrong COMMIT_CRC");
+
+    uint64_t access = offset < 0 ? bench.cycle() + 1 : first.last + static_cast<uint64_t>(offset) - 1;
+    if (bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT).slverr) bench.error("second COMMIT refused");
+    uint64_t ready = access + 1;
+    uint64_t grant = std::max(ready + 1, first.last + 6);
+    Walk second = walk_from_grant(bench, grant);
+    std::string what = "second COMMIT with C = I_L " + (offset < 0 ? std::string("- ") + std::to_string(first.last - ready)
+                                                                     : "+ " + std::to_string(offset));
+    bench.note(what + ": first I_L " + std::to_string(first.last) + ", second G " + std::to_string(grant) + ", Q " +
+               std::to_string(second.check));
+    uint32_t before = bench.apb_at(second.check - 2, DCT_REG_CFG_STATUS, false).rdata;
+    uint32_t after = bench.apb_at(second.check + 1, DCT_REG_CFG_STATUS, false).rdata;
+    if (!(before & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(before) != DCT_RESULT_CANCELLED)
+      bench.error(what + ": walk already ended in Q - 2, " + status_text(before));
+    if ((after & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(after) != DCT_RESULT_MISMATCH)
+      bench.error(what + ": no MISMATCH in Q + 1, " + status_text(after));
+    bench.model().walk_done();
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// STOP meeting the decision that starts a pass
+//
+// The pass of crossing n is decided in R_n - 2 and STOP acts in A + 1, so a
+// STOP with A up to R_n - 4 ends the wait and nothing plays, while from
+// R_n - 3 the pass has started and plays to its end as the last one. No
+// lane is played, so only the PLAYBACK flag shows the pass.
+void test_spy_stop_start(Bench& bench) {
+  lock(bench);
+  configure(bench, unity_config(bench.core()));
+  const uint32_t tag = 9;
+  const int length = 2;
+  for (int loop = 0; loop < 2; ++loop) {
+    for (int offset = -6; offset <= 1; ++offset) {
+      bench.expect_write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(0, 5, 0, 0), false, "SPY_ADDR");
+      bench.expect_write(DCT_REG_SPY_TAG, tag, false, "SPY_TAG");
+      uint32_t play = DCT_SPY_PLAY_FIRST(5u) | DCT_SPY_PLAY_LENGTH(static_cast<uint32_t>(length));
+      bench.expect_write(DCT_REG_SPY_PLAY, play | (loop ? DCT_SPY_PLAY_LOOP : 0u), false, "SPY_PLAY");
+      bench.expect_write(DCT_REG_PLAY_LANES_LO, 0, false, "PLAY_LANES_LO");
+      bench.expect_write(DCT_REG_PLAY_LANES_HI, 0, false, "PLAY_LANES_HI");
+
+      // PLAY while the crossing with the tag is still some way off
+      uint64_t n = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 6, tag);
+      bench.apb_at(read_point(bench, n) - 9 * 3, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_PLAY);
+      uint64_t access = read_point(bench, n) + static_cast<uint64_t>(offset + 100) - 100;
+      if (bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP).slverr) bench.error("STOP refused");
+      bench.run_until([&] { return !(bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_BUSY); }, 9 * 30,
+                      "the end of playback");
+      uint32_t status = bench.read(DCT_REG_SPY_STATUS);
+      bench.run_until([&] { return bench.cycle() > read_point(bench, n + length) + 90; }, 9 * 20, "the frames");
+
+      bool started = offset >= -3;
+      std::string what = std::string(loop ? "looped " : "") + "STOP with access R_n";
+      what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+      if (DCT_SPY_STATUS_RESULT(status) != DCT_PLAY_RESULT_STOPPED)
+        bench.error(what + ": playback result " + std::to_string(DCT_SPY_STATUS_RESULT(status)));
+      for (int i = -1; i <= length; ++i) {
+        bool want = started && i >= 0 && i < length;
+        if (frame_played(bench, n + static_cast<uint64_t>(i)) != want)
+          bench.error(what + ": crossing n + " + std::to_string(i) + (want ? " not played" : " played"));
+      }
+    }
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// TRIGGER command meeting a lane error trigger
+//
+// A bad frame in crossing m triggers in c = R_(m+1) + 1 and the command in
+// its A + 1. The first one taken fixes the trigger crossing, triggers in one
+// cycle are one trigger, and a TRIGGER after a taken trigger is refused. The
+// trigger crossing is found from the tag of the trigger entry.
+void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
+  lock(bench);
+  configure(bench, unity_config(bench.core()));
+  const int post = 2;
+  for (int offset : offsets) {
+    bench.expect_write(DCT_REG_SPY_CONFIG, DCT_SPY_CONFIG_POST_COUNT(static_cast<uint32_t>(post)) |
+                                                DCT_SPY_CONFIG_TRIG_LANE_ERROR,
+                       false, "SPY_CONFIG");
+    bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM, false, "ARM");
+    uint64_t m = calibrating(bench, bench.cycle()) + 6;
+    int lane = pick(bench.rng(), 0, bench.lanes().lanes() - 1);
+    bench.lanes().inject(lane, m, LaneError::kCrc);
+    uint64_t event = read_point(bench, m + 1) + 1;
+    uint64_t access = event + static_cast<uint64_t>(offset + 100) - 101;
+    bool refused = bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_TRIGGER).slverr;
+    bench.run_until([&] { return (bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_FROZEN) != 0; }, 9 * 30,
+                    "the freeze");
+    uint32_t position = bench.read(DCT_REG_SPY_POSITION);
+    uint32_t entry = DCT_SPY_POSITION_TRIGGER(position);
+    bench.expect_write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(0, entry, 0, 0), false, "SPY_ADDR");
+    uint32_t tag = bench.read(DCT_REG_SPY_TAG);
+
+    // command in A + 1 = c + offset: the crossing at the alignment point then, or the lane error's
+    uint64_t first = offset < 0 ? event + static_cast<uint64_t>(offset + 100) - 100 : event;
+    uint64_t trigger = (first - read_point(bench, 0)) / 9;
+    std::string what = "TRIGGER in c";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    bench.note(what + (refused ? ": refused" : ": accepted") + ", trigger entry " + std::to_string(entry) + " tagged " +
+               std::to_string(tag) + ", crossing " + std::to_string(trigger) + " has BCN " +
+               std::to_string(bench.lanes().bcn(trigger)));
+    if (refused != (offset > 0)) bench.error(what + (refused ? ": refused" : ": accepted"));
+    if (tag != bench.lanes().bcn(trigger) || DCT_SPY_POSITION_NEXT(position) != ((entry + post + 1) & 63u))
+      bench.error(what + ": trigger entry " + std::to_string(entry) + " tagged " + std::to_string(tag) +
+                  ", expected the crossing with BCN " + std::to_string(bench.lanes().bcn(trigger)));
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+void test_spy_trigger_meet(Bench& bench) { trigger_sweep(bench, {-3, -2, -1, 0, 2}); }
+// In c + 1 the trigger is taken but TRIGGERED does not show yet, and the specification does not say which counts
+void test_spy_trigger_after(Bench& bench) { trigger_sweep(bench, {1}); }
+
+// Reset meeting transfers in flight and operations under way
+//
+// Every transfer here is set up before rst_n falls and held through the reset.
+// No port may complete it in reset, and after the release it completes as a
+// transfer whose access cycle is D. Each reset comes in mid-traffic with a
+// commit walking or armed, a rollback pending, a drain, a capture or a
+// playback under way.
+void test_reset_held(Bench& bench) {
+  lock(bench);
+  auto& rng = bench.rng();
+  const uint64_t clear = static_cast<uint64_t>(bench.model().clear_cycles());
+  struct Case {
+    const char* name;
+    uint16_t addr;
+    bool write;
+    uint32_t data;
+  };
+  const Case cases[] = {
+      {"ORBIT_LEN write", DCT_REG_ORBIT_LEN, true, kOrbit},
+      {"CFG_STATUS read", DCT_REG_CFG_STATUS, false, 0},
+      {"MON_STATUS read", DCT_REG_MON_STATUS, false, 0},
+      {"SPY_STATUS read", DCT_REG_SPY_STATUS, false, 0},
+      {"shadow CAL write", static_cast<uint16_t>(DCT_WIN_CAL_B + DCT_ROW_STRIDE * 3 + 8), true, 0x5A5A1234u},
+      {"active JET read", static_cast<uint16_t>(DCT_WIN_JET_A + DCT_ROW_STRIDE * 9 + 4), false, 0},
+      {"TABLE_CLEAR of bank B", DCT_REG_TABLE_CLEAR, true, DCT_TABLE_CLEAR_BANK | DCT_TABLE_CLEAR_BANK_B},
+  };
+  for (int round = 0; round < 7; ++round) {
+    const Case& test = cases[round];
+    // something under way when the reset comes
+    switch (round) {
+      case 0:
+        configure(bench, random_config(rng, bench.core()));
+        wait_shadow_free(bench);
+        bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(bench.shadow_bank()) + DCT_PAR_EPOCH), 7, false, "EPOCH");
+        bench.expect_write(DCT_REG_COMMIT_ORBIT, (bench.read(DCT_REG_ORBIT) + 40) & 0xFFFFFF, false, "COMMIT_ORBIT");
+        bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+        bench.run(static_cast<uint64_t>(pick(rng, 10, 60)));
+        break;
+      case 1:
+        configure(bench, random_config(rng, bench.core()));
+        configure(bench, random_config(rng, bench.core()));
+        bench.run_crossings(10);
+        bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, false, "ROLLBACK");
+        break;
+      case 2:
+        configure(bench, random_config(rng, bench.core()));
+        bench.write(DCT_REG_MON_ENABLE, DCT_MON_STATUS_MASK);
+        bench.lanes().inject(0, calibrating(bench, bench.cycle()) + 2, LaneError::kCrc);
+        bench.run_crossings(3);
+        break;
+      case 3:
+        bench.expect_write(DCT_REG_SPY_CONFIG, DCT_SPY_CONFIG_POST_COUNT(40u), false, "SPY_CONFIG");
+        bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM, false, "ARM");
+        bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER, false, "TRIGGER");
+        bench.run_crossings(2);
+        break;
+      case 4: {
+        bench.expect_write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(0, 2, 0, 0), false, "SPY_ADDR");
+        bench.expect_write(DCT_REG_SPY_TAG, 5, false, "SPY_TAG");
+        bench.expect_write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(2u) | DCT_SPY_PLAY_LENGTH(4u) | DCT_SPY_PLAY_LOOP, false,
+                           "SPY_PLAY");
+        bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY, false, "PLAY");
+        bench.run_crossings(static_cast<uint64_t>(pick(rng, 1, 18)));
+        break;
+      }
+      case 5:
+        // a read of the active bank waits for a phase 8, so reset comes in its middle
+        break;
+      case 6:
+        configure(bench, random_config(rng, bench.core()));
+        bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, false, "ROLLBACK");
+        break;
+    }
+
+    // set up one or two cycles before the reset, so that even a register access is still open
+    uint64_t before = static_cast<uint64_t>(pick(rng, 1, 2));
+    if (round == 5) {
+      while (phase_of(bench, bench.cycle() + 1) != 0) bench.step();
+    }
+    uint64_t low = static_cast<uint64_t>(pick(rng, 1, 12));
+    uint64_t ready = 0;
+    ApbSeen seen = bench.apb_through_reset(test.addr, test.write, test.data, before, low, ready);
+    bool table = test.addr >= DCT_WIN_CAL_A || test.addr == DCT_REG_TABLE_CLEAR;
+    uint64_t want = clear + bench.apb_wait_states(test.addr);
+    char text[200];
+    std::snprintf(text, sizeof text, "%s held through reset: pready in cycle %llu, slverr %d, prdata 0x%08x", test.name,
+                  static_cast<unsigned long long>(ready), seen.slverr ? 1 : 0, seen.rdata);
+    bench.note(text);
+    if (table ? ready < clear + 1 : ready != want)
+      bench.error(std::string(test.name) + " held through reset completed in cycle " + std::to_string(ready) +
+                  ", expected " + (table ? "after " + std::to_string(clear) : std::to_string(want)));
+    if (seen.slverr || (!test.write && test.addr != DCT_REG_CFG_STATUS && seen.rdata != 0))
+      bench.error(std::string(test.name) + " held through reset did not see the reset state");
+
+    // everything starts again from reset
+    if (test.addr != DCT_REG_ORBIT_LEN) bench.write(DCT_REG_ORBIT_LEN, kOrbit);
+    bench.read(DCT_REG_CFG_STATUS);
+    if (bench.read(DCT_REG_SPY_STATUS) != 0) bench.error("SPY_STATUS after reset");
+    if (round == 4 && bench.read(static_cast<uint16_t>(DCT_WIN_CAL_B + DCT_ROW_STRIDE * 3 + 8)) != test.data)
+      bench.error("table write held through reset lost");
+    bench.wait_lock(3 * kOrbit);
+    bench.run_crossings(6);
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// An APB write meeting a scrub correction of the same shadow row
+//
+// A single upset goes into one shadow CAL row just after a phase 0, and the
+// row is written with its access from the phase 7 to the phase 2 around the
+// next phase 8. The scrubber reads the row in one phase 8 of every 16, so over
+// 80 rounds five crossings apart a scrub read of the upset row meets every
+// one of those writes, its correction still in the decoder when the write
+// lands. The correction must be dropped. The row is read back two crossings
+// later, after any write-back would have been written.
+void test_write_scrub_row(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()));
+  wait_shadow_free(bench);
+  auto& rng = bench.rng();
+  const int positions = bench.model().cal_positions();
+  int shadow = bench.shadow_bank();
+  int row = pick(rng, 0, bench.model().table_rows(0) - 1);
+  int sram = (shadow ? dct::kSramCalB : dct::kSramCalA) + row % positions;
+  int sram_row = row / positions;
+  uint16_t base = static_cast<uint16_t>(DCT_WIN_CAL(shadow) + DCT_ROW_STRIDE * row);
+  uint64_t k = calibrating(bench, bench.cycle()) + 2;
+  int skipped = 0;
+  for (int round = 0; round < 80; ++round, k += 5) {
+    bench.run_until([&] { return bench.cycle() + 1 >= phase0(bench, k) + 1; }, 9 * 4, "the round");
+    if (bench.model().row_is_clean(sram, sram_row)) {
+      bench.flip(sram, sram_row, pick(rng, 0, 251));
+    } else {
+      ++skipped;
+    }
+    int word = pick(rng, 0, 6);
+    uint64_t access = phase0(bench, k + 1) - 2 + static_cast<uint64_t>(round % 5);
+    uint32_t data = static_cast<uint32_t>(rng());
+    if (bench.apb_at(access, static_cast<uint16_t>(base + 4 * word), true, data).slverr)
+      bench.error("write to the shadow row refused");
+    // back after the write-back slot of the next phase 8
+    bench.apb_at(phase0(bench, k + 3) + 4, static_cast<uint16_t>(base + 4 * word), false);
+  }
+  if (skipped > 8) bench.error("the upset row was still waiting for repair in " + std::to_string(skipped) + " rounds");
+  // a scrub correction that met a write is counted as dropped
+  uint64_t dropped = check_identity(bench, "after the writes");
+  bench.note("WB_DROPPED " + std::to_string(dropped));
+  if (dropped == 0) bench.error("no scrub correction met a write");
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// An APB read finding an uncorrectable row in the shadow of an armed commit
+//
+// The read fails the commit with UE when its pready is at or before the phase
+// 0 of the swap, and otherwise the row belongs to the new active bank. The row
+// is made uncorrectable just before the read is set up, so that no earlier
+// scrub read of the shadow can find it first. The model leaves an armed
+// commit open once its shadow holds such a row, so the outcome is checked
+// here from the pready of each read and then handed to the model.
+void test_read_ue_decision(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()));
+  auto& rng = bench.rng();
+  const int positions = bench.model().cal_positions();
+  std::vector<int> broken[2];  // uncorrectable CAL rows left in each bank
+  uint32_t epoch = 0x80;
+  for (int offset = -10; offset <= -1; ++offset) {
+    wait_shadow_free(bench);
+    int active = bench.model().active_bank();
+    int shadow = bench.shadow_bank();
+    for (int row : broken[shadow])
+      bench.expect_write(DCT_REG_TABLE_CLEAR,
+                         DCT_TABLE_CLEAR_ROW | static_cast<uint32_t>(row) | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0u),
+                         false, "clear of an uncorrectable row");
+    broken[shadow].clear();
+
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 24, 0);
+    prepare_commit(bench, ++epoch, orbit_of(bench, s));
+    bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+    bench.run_until([&] { return (bench.status() & DCT_CFG_STATUS_ARMED) != 0; }, 9 * 24, "the commit to arm");
+    bench.model().walk_done();
+
+    int row = offset + 10 + 8 * (offset & 1);
+    int sram = (shadow ? dct::kSramCalB : dct::kSramCalA) + row % positions;
+    uint64_t access = phase0(bench, s) + static_cast<uint64_t>(offset + 100) - 100;
+    if (bench.cycle() + 3 > access) {
+      bench.error("commit armed too late for the test");
+      continue;
+    }
+    bench.run_until([&] { return bench.cycle() + 2 >= access; }, 9 * 40, "the read");
+    make_uncorrectable(bench, sram, row / positions);
+    broken[shadow].push_back(row);
+    ApbSeen seen = bench.apb_at(access, static_cast<uint16_t>(DCT_WIN_CAL(shadow) + DCT_ROW_STRIDE * row), false);
+    uint64_t ready = access - 1 + seen.cycles;
+    if (!seen.slverr) bench.error("read of an uncorrectable row answered without SLVERR");
+
+    // a read that meets the swap is served in a phase 8 of the new active bank
+    uint64_t status_access = std::max(phase0(bench, s) + 12, bench.cycle() + 1);
+    uint32_t settled = bench.apb_at(status_access, DCT_REG_CFG_STATUS, false).rdata;
+    bool swapped = (settled & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(active);
+    bench.model().resolve_commit(swapped);
+    bool fails = ready <= phase0(bench, s);
+    int64_t distance = static_cast<int64_t>(ready) - static_cast<int64_t>(phase0(bench, s));
+    std::string what = "read with access P0_s - " + std::to_string(-offset) + " and pready P0_s " +
+                       (distance < 0 ? "- " + std::to_string(-distance) : "+ " + std::to_string(distance));
+    bench.note(what + (swapped ? ": swapped" : ": not swapped") + ", " + status_text(settled));
+    uint32_t result = DCT_CFG_STATUS_RESULT(settled);
+    if (fails && (swapped || result != DCT_RESULT_UE)) bench.error(what + " must fail the commit with UE");
+    if (!fails && (!swapped || result != DCT_RESULT_OK)) bench.error(what + " must leave the swap alone");
+    bench.run_crossings(2);
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+TestRegistration check_decision("top_contend_check_decision", test_check_decision);
+TestRegistration cancel_commit_swap("top_contend_cancel_commit_swap", test_cancel_commit_swap);
+TestRegistration cancel_rollback_swap("top_contend_cancel_rollback_swap", test_cancel_rollback_swap);
+TestRegistration resync_commit_swap("top_contend_resync_commit_swap", test_resync_commit_swap);
+TestRegistration resync_commit_swap_open("top_contend_resync_commit_swap_open", test_resync_commit_swap_open);
+TestRegistration rollback_bc0("top_contend_rollback_bc0", test_rollback_bc0);
+TestRegistration walk_recommit("top_contend_walk_recommit", test_walk_recommit);
+TestRegistration spy_stop_start("top_contend_spy_stop_start", test_spy_stop_start);
+TestRegistration spy_trigger_meet("top_contend_spy_trigger_meet", test_spy_trigger_meet);
+TestRegistration spy_trigger_after("top_contend_spy_trigger_after", test_spy_trigger_after);
+TestRegistration reset_held("top_contend_reset_held", test_reset_held);
+TestRegistration write_scrub_row("top_contend_write_scrub_row", test_write_scrub_row);
+TestRegistration read_ue_decision("top_contend_read_ue_decision", test_read_ue_decision);
+
+}  // namespace
+
+}  // namespace tb
