@@ -692,6 +692,215 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
      - ring of 80 rows
      - full
 
+Requests that meet
+------------------
+
+The interface specification gives an outcome wherever two requests can meet
+on one resource, in its table of concurrent requests and in the rules that
+table points to. The table below lists every such meeting we found in the
+specification, the outcome it states and the test that creates it. Where the
+outcome turns on one cycle, the test places the second request in that cycle
+and in the cycles on either side. The ``top_contend_*`` tests
+(``dv/tb/tests_contend.cpp``, CORE 8) were written for the meetings that had
+no test before. Each one sweeps the second request across the boundary and
+checks the outcome both against the model and directly against the rule, so
+that a model with the same mistake as the design would still be caught.
+
+Cycles are named as in the specification: ``P0_s`` is the phase 0 of the
+crossing s on which a swap is due, ``R_n`` the cycle in which word 0 of
+crossing n is at the alignment point, A the access cycle of the transfer, c
+the event cycle of a trigger, Q the check cycle of a commit, ``I_L`` its last
+walk read and D the cycle in which the post-reset clear is done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Meeting
+     - Outcome in the specification
+     - Test
+   * - APB write or row clear and a scrub correction of the same shadow row
+     - the write wins, the correction is dropped and counted in WB_DROPPED
+     - ``top_contend_write_scrub_row`` (write or clear with access from the
+       phase 7 to the phase 2 around a phase 8, 80 rounds so that a scrub
+       read of the row meets each, read back after the write-back slot),
+       ``mem_core16``, ``mem_core8``
+   * - APB write to another row of an SRAM with a pending correction
+     - the pending write-back is discarded and counted
+     - ``mon_writeback``, ``top_wb_two_upsets``
+   * - APB write and an in-line write-back
+     - cannot meet, a write to a bank in use returns SLVERR
+     - ``top_active_write``, ``top_drain_commit``
+   * - APB read of a bank in use and the scrubber
+     - they take turns in phase 8, the read is served by the fourth phase 8
+     - ``mem_core16``, ``mem_core8`` (continuous reads with upsets),
+       ``top_drain``, ``top_rollback_walk`` (reads after the swap)
+   * - write-back and a waiting read
+     - no two write-backs in a row while a read waits
+     - ``mem_core16``, ``mem_core8`` (stuck cell)
+   * - two corrections for one write-back register
+     - the second is dropped, except that it replaces a pending correction
+       of the row written back last
+     - ``top_wb_two_upsets``
+   * - two APB transfers to one row
+     - one transfer at a time, so the second sees the first
+     - read-back in ``top_contend_write_scrub_row`` and ``top_ue_repair``
+   * - APB table transfer and a checksum walk
+     - the transfer waits and completes as one with access ``I_L + 5``
+     - ``top_rollback_walk``
+   * - COMMIT while the walk of a cancelled commit still runs
+     - the new walk is granted in ``max(C + 1, I_L + 6)``
+     - ``top_contend_walk_recommit`` (C from ``I_L + 3`` to ``I_L + 7`` and
+       at once after the CANCEL, RESULT read in Q - 2 and Q + 1),
+       ``mem_cancel_recommit_core16``
+   * - walk read and an upset of the row
+     - read k sees the row as it is at the edge of ``I_k``
+     - ``top_stress`` (upsets in rows the walk has still to read); not at the
+       edge itself
+   * - commit check Q and the decision point of the target
+     - Q up to the decision phase 8 arms the commit and swaps at the target,
+       a later Q finds the target orbit current and fails with PAST
+     - ``top_contend_check_decision`` (Q from ``P0_s - 3`` to ``P0_s + 1``)
+   * - commit and an uncorrectable shadow row found by the walk
+     - UE at Q
+     - ``top_ue_repair``, ``top_walk_after_ue``
+   * - commit and an uncorrectable shadow row found by the scrubber
+     - UE before the decision point, from there the row is in the active bank
+     - ``top_commit_scrub_ue``
+   * - commit and an uncorrectable shadow row found by an APB read
+     - UE when ``pready`` is at or before ``P0_s``
+     - ``top_contend_read_ue_decision`` (access ``P0_s - 10`` to
+       ``P0_s - 1``, ``pready`` from ``P0_s - 1`` on)
+   * - COMMIT and ROLLBACK
+     - the one accepted first wins, the other returns SLVERR
+     - ``top_rollback``, ``top_active_write`` (both bits in one write)
+   * - CANCEL and the swap of an armed commit or a pending rollback
+     - CANCEL up to ``P0_s - 2`` cancels, from ``P0_s + 1`` it finds nothing
+       pending; silent on ``P0_s - 1`` and ``P0_s``
+     - ``top_contend_cancel_commit_swap``,
+       ``top_contend_cancel_rollback_swap`` (known issue)
+   * - ROLLBACK and a BCN 0 crossing
+     - swap at the next BCN 0 crossing; the last access that still reaches
+       it is not given
+     - ``top_contend_rollback_bc0`` (access ``P0_b - 4`` to ``P0_b + 1``)
+   * - ROLLBACK while the walk of a failed commit runs
+     - SLVERR from ``G + 1`` to ``I_L + 5``
+     - ``top_rollback_walk``, ``top_rollback_walk_resync``
+   * - resync and a pending commit or rollback
+     - RESULT RESYNC from ``a + 3``
+     - ``top_commit_fail``, ``mon_commit``, ``top_rollback_walk_resync``
+   * - resync and the swap of an armed commit
+     - RESYNC decided in ``a + 2``, the swap in the phase 8 before ``P0_s``;
+       which crossing the resync cuts is not given
+     - ``top_contend_resync_commit_swap`` (a up to ``P0_s - 4`` and from
+       ``P0_s``), ``top_contend_resync_commit_swap_open`` (the cycles
+       between, known issue)
+   * - table, parameter and clear writes during the drain
+     - SLVERR to the draining bank
+     - ``top_drain_commit``
+   * - COMMIT during the drain
+     - the walk waits for the drain to end
+     - ``top_drain_commit``, ``top_drain``
+   * - a lane lost during a swap
+     - independent, the swap happens as planned
+     - ``top_drain_lane_loss``, ``top_commit_random``
+   * - ORBIT_LEN write and the crossing it applies to
+     - crossing n when ``A <= R_n - 4``
+     - ``top_link_orbit_len``
+   * - ORBIT_LEN write and a playback decision
+     - the same ``L_n`` for the decision and the crossing
+     - ``top_link_orbit_len_playback``
+   * - LANE_MASK write and its sample in phase 8
+     - either crossing, the order is free
+     - ``top_stress`` (writes in mid-crossing only); not tested at the sample
+   * - two lanes' BC0 headers in one collection
+     - counted in the same event
+     - ``top_skew``, ``top_link_clear_bc0``, ``lnk_core16``
+   * - BC0 header and the end of the post-reset clear
+     - a header in ``D + 2`` opens a collection, one in ``D + 1`` does not
+     - ``top_link_clear_bc0``
+   * - relock at BCN 0 and a lane's third bad frame
+     - the relock keeps the lane aligned and no loss is counted
+     - ``top_lane_run_bc0``, ``mon_lanes``, ``top_link_orbit_len``
+   * - ring, tag or window access while the spy is busy
+     - SLVERR
+     - ``top_spy_registers``
+   * - TRIGGER command and a lane error trigger
+     - triggers in one cycle are one trigger, later ones are ignored and a
+       TRIGGER after a taken trigger returns SLVERR
+     - ``top_contend_spy_trigger_meet`` (command from c - 3 to c and in
+       c + 2), ``top_contend_spy_trigger_after`` (c + 1, known issue)
+   * - TRIGGER command while an event trigger waits for a captured crossing
+     - accepted and ignored
+     - ``top_contend_spy_trigger_waiting`` (commit failed by a resync)
+   * - STOP and the decision that starts a pass
+     - a pass of crossing n with ``R_n <= A + 3`` has started and is the last
+     - ``top_contend_spy_stop_start`` (A from ``R_n - 6`` to ``R_n + 1``,
+       with and without LOOP)
+   * - STOP and the decision that ends a pass
+     - the pass plays and is the last one
+     - ``top_spy_stop_last``
+   * - ARM or STOP and the crossing at the alignment point
+     - captured when ARM is taken by ``R_n``, none from ``A + 1`` of a STOP
+     - ``top_spy_stop_phases``
+   * - resync during capture or playback
+     - capture pauses, playback ends with RESYNC
+     - ``top_spy_lock_lost``
+   * - commit or rollback during capture or playback
+     - independent
+     - ``top_contend_commit_playback`` (swap on the first crossing of a
+       pass), ``top_spy_capture_commit``, ``top_stress``
+   * - MON_CLEAR and a counter increment
+     - events with ``E = t - 1`` are kept
+     - ``mon_irq``, ``mon_scrub``
+   * - W1C of a status bit and its event
+     - an event with ``E = t - 1`` keeps the bit
+     - ``mon_irq``
+   * - counter read while it counts
+     - the value of ``t + 1``
+     - ``mon_irq`` (reads at ``P0 + 1`` and ``P0 + 2``), ``mon_random``
+   * - MON_ENABLE write and its event
+     - the enable acts from ``t + 2``, ``irq`` from ``t + 3``
+     - ``mon_irq``, ``mon_random`` (``irq`` compared in every cycle)
+   * - many events of one counter in one cycle
+     - all counted, up to saturation
+     - ``mon_lanes``, ``mon_memory``; saturation in ``mon_unit`` only
+   * - reset and lane traffic
+     - lane words up to ``D + 1`` take no part in anything
+     - ``top_reset_traffic``, ``top_link_clear_bc0``
+   * - reset and an APB transfer in flight
+     - no transfer completes in reset; one held through it has A = D
+     - ``top_contend_reset_held``
+   * - reset and a commit, rollback, drain, capture or playback
+     - all stop, every register reads its reset value
+     - ``top_contend_reset_held``, ``top_spy_reset``, ``mon_reset``
+
+There is one clock domain and one reset, and the requirement that it be tested
+alone, in mid-traffic and with an access in the first cycle after it is met
+as follows. Every bring-up resets with the lanes stopped and reads ID in the
+first cycle after the release (``Bench::reset``). ``top_reset_traffic``,
+``mon_reset`` and ``top_spy_reset`` reset under traffic with a register, a
+monitor and a spy access in the first cycle after it, and
+``top_link_reset_access`` sets those three up from three cycles before to
+two after D. ``top_contend_reset_held`` sets a register write, CFG_STATUS,
+MON_STATUS and SPY_STATUS reads, a shadow table write, a read of the active
+bank and a bank clear up one or two cycles before ``rst_n`` falls, holds them
+through the reset and checks that ``pready`` stays low in reset and that they
+complete in ``D + 1``, ``D + 4``, ``D + 5`` or, for the tables, after D.
+
+The specification leaves five of these meetings open. A CANCEL with access ``P0_s - 1`` or ``P0_s`` meets the swap it would stop.
+The design cancels at ``P0_s - 1``, and at ``P0_s`` answers OKAY and swaps
+anyway, which breaks either reading of the CANCEL rules. A ROLLBACK with
+access up to ``P0_b - 1`` swaps at b in the design, and one at ``P0_b`` an
+orbit later. The specification does not name which crossing a resync cuts:
+the design keeps crossing s for a RESYNC access from ``P0_s - 1`` and cuts it
+up to ``P0_s - 2``, while the model cuts it up to ``P0_s - 1``. A TRIGGER one
+cycle after an event trigger is refused by the letter of the SLVERR table but
+TRIGGERED only shows from ``c + 2``, and the design accepts it. Last, the
+cycle in which a shadow-side write checks whether its bank is in use is not
+given relative to its access cycle, so the end of a drain is tested only
+loosely, where the model accepts either side of it.
+
 Unit tests
 ----------
 

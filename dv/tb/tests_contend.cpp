@@ -19,6 +19,10 @@ uint64_t phase0(Bench& bench, uint64_t crossing) { return bench.crossing_phase0(
 uint64_t read_point(Bench& bench, uint64_t crossing) { return bench.crossing_phase0(crossing) - 10; }
 int phase_of(Bench& bench, uint64_t cycle) { return static_cast<int>((cycle - bench.crossing_phase0(0)) % 9); }
 
+uint64_t shifted(uint64_t cycle, int offset) {
+  return offset < 0 ? cycle - static_cast<uint64_t>(-offset) : cycle + static_cast<uint64_t>(offset);
+}
+
 // Crossing in calibration in a cycle
 uint64_t calibrating(Bench& bench, uint64_t cycle) { return (cycle - bench.crossing_phase0(0)) / 9; }
 
@@ -113,7 +117,7 @@ void prepare_commit(Bench& bench, uint32_t epoch, uint32_t target, bool good_crc
 // with PAST. Q can never fall in a phase 5, so d runs from -2 to 2.
 void test_check_decision(Bench& bench) {
   lock(bench);
-  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   uint32_t epoch = 0x40;
   for (int d = -2; d <= 2; ++d) {
     wait_shadow_free(bench);
@@ -178,14 +182,15 @@ void test_check_decision(Bench& bench) {
 // commit, and one from P0_s + 1 finds nothing pending. The interface
 // specification does not say which wins for a CANCEL with access P0_s - 1 or
 // P0_s, so there the test only asks that the response, the result and the
-// frames agree with each other.
+// frames agree with each other. A resync is decided in a + 2, and its outcome
+// is stated only for an access up to P0_s - 4 and from P0_s.
 enum class Stop { kCommitCancel, kRollbackCancel, kCommitResync };
 
 void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
   lock(bench);
   // two commits, so that either bank is configured and a rollback may follow
-  configure(bench, random_config(bench.rng(), bench.core()));
-  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   uint32_t epoch = 0x60;
   for (int offset : offsets) {
     wait_shadow_free(bench);
@@ -206,7 +211,7 @@ void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
       if (bench.cycle() + 9 > phase0(bench, s)) bench.error("commit armed too late for the test");
     }
 
-    uint64_t access = phase0(bench, s) + static_cast<uint64_t>(offset + 100) - 100;
+    uint64_t access = shifted(phase0(bench, s), offset);
     bool refused;
     if (kind == Stop::kCommitResync) {
       refused = bench.apb_at(access, DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC).slverr;
@@ -265,13 +270,13 @@ void test_resync_commit_swap_open(Bench& bench) { stop_at_swap(bench, Stop::kCom
 // accesses P0_b - 2 to P0_b only have to swap at b or one orbit later.
 void test_rollback_bc0(Bench& bench) {
   lock(bench);
-  configure(bench, random_config(bench.rng(), bench.core()));
-  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   for (int offset = -4; offset <= 1; ++offset) {
     wait_shadow_free(bench);
     int active = bench.model().active_bank();
     uint64_t b = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 3, 0);
-    uint64_t access = phase0(bench, b) + static_cast<uint64_t>(offset + 100) - 100;
+    uint64_t access = shifted(phase0(bench, b), offset);
     if (bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK).slverr) {
       bench.error("ROLLBACK refused");
       continue;
@@ -301,7 +306,7 @@ void test_rollback_bc0(Bench& bench) {
 // that commit end with MISMATCH from its own Q + 1.
 void test_walk_recommit(Bench& bench) {
   lock(bench);
-  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   const int offsets[] = {-1000, 3, 4, 5, 6, 7};
   uint32_t epoch = 0x20;
   for (int offset : offsets) {
@@ -345,7 +350,7 @@ void test_walk_recommit(Bench& bench) {
 // lane is played, so only the PLAYBACK flag shows the pass.
 void test_spy_stop_start(Bench& bench) {
   lock(bench);
-  configure(bench, unity_config(bench.core()));
+  configure(bench, unity_config(bench.core()), 1);
   const uint32_t tag = 9;
   const int length = 2;
   for (int loop = 0; loop < 2; ++loop) {
@@ -360,7 +365,7 @@ void test_spy_stop_start(Bench& bench) {
       // PLAY while the crossing with the tag is still some way off
       uint64_t n = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 6, tag);
       bench.apb_at(read_point(bench, n) - 9 * 3, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_PLAY);
-      uint64_t access = read_point(bench, n) + static_cast<uint64_t>(offset + 100) - 100;
+      uint64_t access = shifted(read_point(bench, n), offset);
       if (bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_STOP).slverr) bench.error("STOP refused");
       bench.run_until([&] { return !(bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_BUSY); }, 9 * 30,
                       "the end of playback");
@@ -390,7 +395,7 @@ void test_spy_stop_start(Bench& bench) {
 // trigger crossing is found from the tag of the trigger entry.
 void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
   lock(bench);
-  configure(bench, unity_config(bench.core()));
+  configure(bench, unity_config(bench.core()), 1);
   const int post = 2;
   for (int offset : offsets) {
     bench.expect_write(DCT_REG_SPY_CONFIG, DCT_SPY_CONFIG_POST_COUNT(static_cast<uint32_t>(post)) |
@@ -401,7 +406,7 @@ void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
     int lane = pick(bench.rng(), 0, bench.lanes().lanes() - 1);
     bench.lanes().inject(lane, m, LaneError::kCrc);
     uint64_t event = read_point(bench, m + 1) + 1;
-    uint64_t access = event + static_cast<uint64_t>(offset + 100) - 101;
+    uint64_t access = shifted(event, offset - 1);
     bool refused = bench.apb_at(access, DCT_REG_SPY_CTRL, true, DCT_SPY_CTRL_TRIGGER).slverr;
     bench.run_until([&] { return (bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_FROZEN) != 0; }, 9 * 30,
                     "the freeze");
@@ -411,7 +416,7 @@ void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
     uint32_t tag = bench.read(DCT_REG_SPY_TAG);
 
     // command in A + 1 = c + offset: the crossing at the alignment point then, or the lane error's
-    uint64_t first = offset < 0 ? event + static_cast<uint64_t>(offset + 100) - 100 : event;
+    uint64_t first = offset < 0 ? shifted(event, offset) : event;
     uint64_t trigger = (first - read_point(bench, 0)) / 9;
     std::string what = "TRIGGER in c";
     what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
@@ -434,9 +439,9 @@ void test_spy_trigger_after(Bench& bench) { trigger_sweep(bench, {1}); }
 //
 // Every transfer here is set up before rst_n falls and held through the reset.
 // No port may complete it in reset, and after the release it completes as a
-// transfer whose access cycle is D. Each reset comes in mid-traffic with a
-// commit walking or armed, a rollback pending, a drain, a capture or a
-// playback under way.
+// transfer whose access cycle is D. Each reset comes in mid-traffic, with a
+// commit walking, a rollback pending, a rollback pending in a drain, irq
+// high, a capture or a looping playback under way.
 void test_reset_held(Bench& bench) {
   lock(bench);
   auto& rng = bench.rng();
@@ -461,7 +466,7 @@ void test_reset_held(Bench& bench) {
     // something under way when the reset comes
     switch (round) {
       case 0:
-        configure(bench, random_config(rng, bench.core()));
+        configure(bench, random_config(rng, bench.core()), 1);
         wait_shadow_free(bench);
         bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(bench.shadow_bank()) + DCT_PAR_EPOCH), 7, false, "EPOCH");
         bench.expect_write(DCT_REG_COMMIT_ORBIT, (bench.read(DCT_REG_ORBIT) + 40) & 0xFFFFFF, false, "COMMIT_ORBIT");
@@ -469,13 +474,13 @@ void test_reset_held(Bench& bench) {
         bench.run(static_cast<uint64_t>(pick(rng, 10, 60)));
         break;
       case 1:
-        configure(bench, random_config(rng, bench.core()));
-        configure(bench, random_config(rng, bench.core()));
+        configure(bench, random_config(rng, bench.core()), 1);
+        configure(bench, random_config(rng, bench.core()), 1);
         bench.run_crossings(10);
         bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, false, "ROLLBACK");
         break;
       case 2:
-        configure(bench, random_config(rng, bench.core()));
+        configure(bench, random_config(rng, bench.core()), 1);
         bench.write(DCT_REG_MON_ENABLE, DCT_MON_STATUS_MASK);
         bench.lanes().inject(0, calibrating(bench, bench.cycle()) + 2, LaneError::kCrc);
         bench.run_crossings(3);
@@ -499,7 +504,7 @@ void test_reset_held(Bench& bench) {
         // a read of the active bank waits for a phase 8, so reset comes in its middle
         break;
       case 6:
-        configure(bench, random_config(rng, bench.core()));
+        configure(bench, random_config(rng, bench.core()), 1);
         bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, false, "ROLLBACK");
         break;
     }
@@ -536,18 +541,18 @@ void test_reset_held(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
-// An APB write meeting a scrub correction of the same shadow row
+// An APB write or row clear meeting a scrub correction of the same shadow row
 //
 // A single upset goes into one shadow CAL row just after a phase 0, and the
-// row is written with its access from the phase 7 to the phase 2 around the
-// next phase 8. The scrubber reads the row in one phase 8 of every 16, so over
+// row is written or cleared with its access from the phase 7 to the phase 2
+// around the next phase 8. The scrubber reads the row in one phase 8 of every 16, so over
 // 80 rounds five crossings apart a scrub read of the upset row meets every
 // one of those writes, its correction still in the decoder when the write
 // lands. The correction must be dropped. The row is read back two crossings
 // later, after any write-back would have been written.
 void test_write_scrub_row(Bench& bench) {
   lock(bench);
-  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   wait_shadow_free(bench);
   auto& rng = bench.rng();
   const int positions = bench.model().cal_positions();
@@ -565,11 +570,14 @@ void test_write_scrub_row(Bench& bench) {
     } else {
       ++skipped;
     }
+    // every third write is a ROW clear, which drops a correction in the same way
     int word = pick(rng, 0, 6);
     uint64_t access = phase0(bench, k + 1) - 2 + static_cast<uint64_t>(round % 5);
-    uint32_t data = static_cast<uint32_t>(rng());
-    if (bench.apb_at(access, static_cast<uint16_t>(base + 4 * word), true, data).slverr)
-      bench.error("write to the shadow row refused");
+    bool clear = round % 3 == 2;
+    uint16_t address = clear ? DCT_REG_TABLE_CLEAR : static_cast<uint16_t>(base + 4 * word);
+    uint32_t data = clear ? DCT_TABLE_CLEAR_ROW | static_cast<uint32_t>(row) | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0u)
+                          : static_cast<uint32_t>(rng());
+    if (bench.apb_at(access, address, true, data).slverr) bench.error("write to the shadow row refused");
     // back after the write-back slot of the next phase 8
     bench.apb_at(phase0(bench, k + 3) + 4, static_cast<uint16_t>(base + 4 * word), false);
   }
@@ -591,7 +599,7 @@ void test_write_scrub_row(Bench& bench) {
 // here from the pready of each read and then handed to the model.
 void test_read_ue_decision(Bench& bench) {
   lock(bench);
-  configure(bench, random_config(bench.rng(), bench.core()));
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   auto& rng = bench.rng();
   const int positions = bench.model().cal_positions();
   std::vector<int> broken[2];  // uncorrectable CAL rows left in each bank
@@ -614,7 +622,7 @@ void test_read_ue_decision(Bench& bench) {
 
     int row = offset + 10 + 8 * (offset & 1);
     int sram = (shadow ? dct::kSramCalB : dct::kSramCalA) + row % positions;
-    uint64_t access = phase0(bench, s) + static_cast<uint64_t>(offset + 100) - 100;
+    uint64_t access = shifted(phase0(bench, s), offset);
     if (bench.cycle() + 3 > access) {
       bench.error("commit armed too late for the test");
       continue;
@@ -644,6 +652,79 @@ void test_read_ue_decision(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+// TRIGGER command while an event trigger waits for a captured crossing
+//
+// A commit that fails with RESYNC triggers while the block is unlocked, so its
+// trigger crossing is the first one captured after the relock, BCN 1 of the
+// lock orbit. A TRIGGER command in between is accepted and changes nothing.
+void test_spy_trigger_waiting(Bench& bench) {
+  lock(bench);
+  configure(bench, unity_config(bench.core()), 1);
+  for (int round = 0; round < 2; ++round) {
+    wait_shadow_free(bench);
+    bench.expect_write(DCT_REG_SPY_CONFIG, DCT_SPY_CONFIG_POST_COUNT(3u) | DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, false,
+                       "SPY_CONFIG");
+    bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM, false, "ARM");
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 40, 0);
+    prepare_commit(bench, 0x90u + static_cast<uint32_t>(round), orbit_of(bench, s));
+    bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+    bench.run(static_cast<uint64_t>(pick(bench.rng(), 20, 60)));
+    bench.expect_write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_RESYNC, false, "RESYNC");
+    uint32_t status = bench.read(DCT_REG_SPY_STATUS);
+    if (status & DCT_SPY_STATUS_TRIGGERED) bench.error("trigger taken while unlocked");
+    if (!(bench.read(DCT_REG_LINK_STATUS) & DCT_LINK_STATUS_LOCKED)) {
+      bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_TRIGGER, false, "TRIGGER while the commit-fail trigger waits");
+    } else {
+      bench.error("block still locked after the resync");
+    }
+    bench.wait_lock(3 * kOrbit);
+    bench.run_until([&] { return (bench.read(DCT_REG_SPY_STATUS) & DCT_SPY_STATUS_FROZEN) != 0; }, 9 * 30,
+                    "the freeze");
+    uint32_t entry = DCT_SPY_POSITION_TRIGGER(bench.read(DCT_REG_SPY_POSITION));
+    bench.expect_write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(0, entry, 0, 0), false, "SPY_ADDR");
+    uint32_t tag = bench.read(DCT_REG_SPY_TAG);
+    if (tag != 1) bench.error("trigger entry " + std::to_string(entry) + " tagged " + std::to_string(tag) +
+                              ", expected BCN 1 of the lock orbit");
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// A commit swapping on the first crossing of a playback pass
+//
+// The pass starts at the BC0 crossing that is also the commit's target. Both
+// are independent: that crossing carries the PLAYBACK flag and the new bank.
+// No lane is played, so the ring content does not matter.
+void test_commit_playback(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  for (int round = 0; round < 2; ++round) {
+    wait_shadow_free(bench);
+    int shadow = bench.shadow_bank();
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 24, 0);
+    prepare_commit(bench, 0xA0u + static_cast<uint32_t>(round), orbit_of(bench, s));
+    bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+    bench.expect_write(DCT_REG_SPY_ADDR, DCT_SPY_ADDR(0, 12, 0, 0), false, "SPY_ADDR");
+    bench.expect_write(DCT_REG_SPY_TAG, 0, false, "SPY_TAG");
+    bench.expect_write(DCT_REG_SPY_PLAY, DCT_SPY_PLAY_FIRST(12u) | DCT_SPY_PLAY_LENGTH(3u), false, "SPY_PLAY");
+    bench.expect_write(DCT_REG_PLAY_LANES_LO, 0, false, "PLAY_LANES_LO");
+    bench.expect_write(DCT_REG_PLAY_LANES_HI, 0, false, "PLAY_LANES_HI");
+    // the first BC0 crossing the playback decides on must be s
+    bench.run_until([&] { return bench.cycle() + 40 >= read_point(bench, s); }, 9 * 40, "the crossing before s");
+    bench.expect_write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_PLAY, false, "PLAY");
+    bench.run_until([&] { return bench.cycle() > read_point(bench, s + 3) + 90; }, 9 * 30, "the frames");
+    for (int i = -1; i <= 3; ++i) {
+      uint64_t crossing = s + static_cast<uint64_t>(i);
+      bool want_played = i >= 0 && i < 3;
+      int want_bank = i >= 0 ? shadow : 1 - shadow;
+      if (frame_played(bench, crossing) != want_played || frame_bank(bench, crossing) != want_bank)
+        bench.error("crossing s + " + std::to_string(i) + ": bank " + std::to_string(frame_bank(bench, crossing)) +
+                    (frame_played(bench, crossing) ? ", played" : ", live"));
+    }
+    bench.model().walk_done();
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
 TestRegistration check_decision("top_contend_check_decision", test_check_decision);
 TestRegistration cancel_commit_swap("top_contend_cancel_commit_swap", test_cancel_commit_swap);
 TestRegistration cancel_rollback_swap("top_contend_cancel_rollback_swap", test_cancel_rollback_swap);
@@ -657,6 +738,8 @@ TestRegistration spy_trigger_after("top_contend_spy_trigger_after", test_spy_tri
 TestRegistration reset_held("top_contend_reset_held", test_reset_held);
 TestRegistration write_scrub_row("top_contend_write_scrub_row", test_write_scrub_row);
 TestRegistration read_ue_decision("top_contend_read_ue_decision", test_read_ue_decision);
+TestRegistration spy_trigger_waiting("top_contend_spy_trigger_waiting", test_spy_trigger_waiting);
+TestRegistration commit_playback("top_contend_commit_playback", test_commit_playback);
 
 }  // namespace
 
