@@ -755,8 +755,9 @@ walk read and D the cycle in which the post-reset clear is done.
        ``mem_cancel_recommit_core16``
    * - walk read and an upset of the row
      - read k sees the row as it is at the edge of ``I_k``
-     - ``top_stress`` (upsets in rows the walk has still to read); not at the
-       edge itself
+     - ``top_contend_walk_upset_edge`` (a single upset from the edge
+       ``I_k - 2`` to ``I_k + 1``, counted as a corrected APB read only up
+       to ``I_k``), ``top_stress``
    * - commit check Q and the decision point of the target
      - Q up to the decision phase 8 arms the commit and swaps at the target,
        a later Q finds the target orbit current and fails with PAST
@@ -1380,10 +1381,19 @@ tests of commit 0bbf79f: a worst MET error of 0.51 LSB, a worst MHT error of
 0.51 LSB, no phi outside its bin and exact ET, HT and jet sums (1,039
 crossings, 1,933 jets).
 
-The list now has 120 entries. The three added after that run
+The list now has 136 entries. The three added after that run
 (``top_rollback_walk``, ``top_rollback_walk_resync`` and
-``top_spy_ring_words``) and the RTL changes made after commit 489a9d3 have
-not been through a clean-clone run. Two faults found by
+``top_spy_ring_words``), the sixteen ``top_contend_*`` entries of
+`Requests that meet`_ and the RTL changes made after commit 489a9d3 have not
+been through a clean-clone run. The ``top_contend_*`` entries were run one by
+one on the CORE 8 build, where twelve pass and four fail as listed in the
+known issues of the README. They needed three changes to the model (a TRIGGER
+in the cycle of an event trigger, the banks of crossings before the target of
+an open commit, and a read-modify-write leaving its row clean), after which
+eighteen CORE 8 entries that use those paths (``top_stress_s1`` to
+``top_stress_s3``, ``top_commit_scrub_ue``, the spy capture and monitor
+memory entries among them) were run again and passed. The full and lite
+builds were not run. Two faults found by
 these tests were fixed in the design: the e/gamma row store was read after
 the next crossing had overwritten it, and at CORE 8 the framer took the
 sorter and sum results of the next crossing.

@@ -725,6 +725,64 @@ void test_commit_playback(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+// A checksum walk read meeting an upset of its row
+//
+// Read k sees the row as the SRAM holds it at the edge of I_k. A single upset
+// that is there from that edge on is corrected by the walk and counted as a
+// corrected APB read of the shadow, and one that comes an edge later is not.
+// A scrub read of the row counts under its own kind. A wrong checksum ends
+// each commit at Q, after every event of its walk.
+void test_walk_upset_edge(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  auto& rng = bench.rng();
+  const int positions = bench.model().cal_positions();
+  std::vector<std::pair<int, int>> upset;
+  uint32_t epoch = 0xB0;
+  for (int offset : {-2, -1, 0, 1, 0, 1}) {
+    wait_shadow_free(bench);
+    bench.run_until(
+        [&] {
+          for (const auto& [sram, row] : upset) {
+            if (!bench.model().row_is_clean(sram, row)) return false;
+          }
+          return true;
+        },
+        9 * 80, "the scrubber to repair the earlier rows");
+    upset.clear();
+    int shadow = bench.shadow_bank();
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 60, 0);
+    prepare_commit(bench, ++epoch, orbit_of(bench, s), false);
+    uint16_t counter = static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(0, shadow, 2));
+    uint32_t before = bench.read(counter);
+
+    uint64_t start = phase0(bench, calibrating(bench, bench.cycle()) + 2) + 3;
+    if (bench.apb_at(start, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT).slverr) bench.error("COMMIT refused");
+    Walk walk = walk_from_grant(bench, start + 2);
+    uint64_t k = static_cast<uint64_t>(pick(rng, 8, bench.model().table_rows(0) - 1));
+    uint64_t phase = static_cast<uint64_t>(phase_of(bench, walk.first));
+    uint64_t read = walk.first + k + (phase + k) / 8;
+    int sram = (shadow ? dct::kSramCalB : dct::kSramCalA) + static_cast<int>(k) % positions;
+    int row = static_cast<int>(k) / positions;
+
+    // from here the next edge is read + offset
+    bench.run_until([&] { return bench.cycle() >= shifted(read, offset); }, 9 * 40, "the walk read");
+    bench.flip(sram, row, pick(rng, 0, 251));
+    upset.emplace_back(sram, row);
+    bench.run_until([&] { return bench.cycle() > walk.check + 2; }, 9 * 40, "the check");
+    uint32_t status = bench.status();
+    bench.model().walk_done();
+    if (DCT_CFG_STATUS_RESULT(status) != DCT_RESULT_MISMATCH || (status & DCT_CFG_STATUS_BUSY))
+      bench.error("commit with a wrong checksum: " + status_text(status));
+    uint32_t counted = bench.read(counter) - before;
+    std::string what = "upset of walk read " + std::to_string(k) + " from edge I_k";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    bench.note(what + ": " + std::to_string(counted) + " corrected APB reads");
+    if (counted != (offset <= 0 ? 1u : 0u)) bench.error(what + ": " + std::to_string(counted) + " corrected APB reads");
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
 TestRegistration check_decision("top_contend_check_decision", test_check_decision);
 TestRegistration cancel_commit_swap("top_contend_cancel_commit_swap", test_cancel_commit_swap);
 TestRegistration cancel_rollback_swap("top_contend_cancel_rollback_swap", test_cancel_rollback_swap);
@@ -740,6 +798,7 @@ TestRegistration write_scrub_row("top_contend_write_scrub_row", test_write_scrub
 TestRegistration read_ue_decision("top_contend_read_ue_decision", test_read_ue_decision);
 TestRegistration spy_trigger_waiting("top_contend_spy_trigger_waiting", test_spy_trigger_waiting);
 TestRegistration commit_playback("top_contend_commit_playback", test_commit_playback);
+TestRegistration walk_upset_edge("top_contend_walk_upset_edge", test_walk_upset_edge);
 
 }  // namespace
 
