@@ -800,8 +800,11 @@ walk read and D the cycle in which the post-reset clear is done.
      - SLVERR to the draining bank
      - ``top_drain_commit``
    * - COMMIT during the drain
-     - the walk waits for the drain to end
-     - ``top_drain_commit``, ``top_drain``
+     - SHADOW_IN_USE is 1 up to ``P0_(s+9)``, and the walk waits for
+       ``W = P0_(s+9) + 1``
+     - ``top_contend_commit_drain_end`` (C from ``P0_(s+9) - 2`` to
+       ``P0_(s+9) + 2``, MISMATCH in exactly Q + 1, and CFG_STATUS in
+       ``P0_(s+9)`` and the cycle after), ``top_drain_commit``, ``top_drain``
    * - a lane lost during a swap
      - independent, the swap happens as planned
      - ``top_drain_lane_loss``, ``top_commit_random``
@@ -1381,12 +1384,12 @@ tests of commit 0bbf79f: a worst MET error of 0.51 LSB, a worst MHT error of
 0.51 LSB, no phi outside its bin and exact ET, HT and jet sums (1,039
 crossings, 1,933 jets).
 
-The list now has 136 entries. The three added after that run
+The list now has 137 entries. The three added after that run
 (``top_rollback_walk``, ``top_rollback_walk_resync`` and
-``top_spy_ring_words``), the sixteen ``top_contend_*`` entries of
+``top_spy_ring_words``), the seventeen ``top_contend_*`` entries of
 `Requests that meet`_ and the RTL changes made after commit 489a9d3 have not
 been through a clean-clone run. The ``top_contend_*`` entries were run one by
-one on the CORE 8 build, where twelve pass and four fail as listed in the
+one on the CORE 8 build, where thirteen pass and four fail as listed in the
 known issues of the README. They needed three changes to the model (a TRIGGER
 in the cycle of an event trigger, the banks of crossings before the target of
 an open commit, and a read-modify-write leaving its row clean), after which

@@ -783,6 +783,62 @@ void test_walk_upset_edge(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+// COMMIT meeting the end of a drain
+//
+// After a swap at P0_s, SHADOW_IN_USE is 1 up to P0_(s+9). A COMMIT whose
+// pready C falls in the drain has its walk wait for W = P0_(s+9) + 1, and one
+// from then on has W = C. The walk is granted in W + 1, and a wrong checksum
+// shows MISMATCH from its Q + 1. Two rounds read CFG_STATUS in the last cycle
+// of the drain and in the first after it instead.
+void test_commit_drain_end(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  const int drain = 9;
+  uint32_t epoch = 0xC0;
+  const int offsets[] = {-2, -1, 0, 1, 2, 100, 101};
+  for (int offset : offsets) {
+    wait_shadow_free(bench);
+    int shadow = bench.shadow_bank();
+    uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 24, 0);
+    prepare_commit(bench, ++epoch, orbit_of(bench, s));
+    bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+    bench.run_until([&] { return (bench.status() & DCT_CFG_STATUS_ARMED) != 0; }, 9 * 24, "the commit to arm");
+    bench.model().walk_done();
+    // COMMIT_CRC is refused while the commit is pending, so it goes in after the swap
+    bench.run_until([&] { return bench.cycle() > phase0(bench, s) + 2; }, 9 * 40, "the swap");
+    bool ue = false;
+    uint32_t crc = bench.model().walk_crc(1 - shadow, ue) ^ 0x8000u;
+    bench.expect_write(DCT_REG_COMMIT_CRC, crc, false, "wrong COMMIT_CRC");
+    uint64_t last = phase0(bench, s + drain);
+
+    if (offset >= 100) {
+      uint64_t access = last + static_cast<uint64_t>(offset - 100);
+      uint32_t status = bench.apb_at(access, DCT_REG_CFG_STATUS, false).rdata;
+      bool in_use = (status & DCT_CFG_STATUS_SHADOW_IN_USE) != 0;
+      bench.note("CFG_STATUS at P0_(s+9) + " + std::to_string(offset - 100) + ": " + status_text(status));
+      if (in_use != (offset == 100))
+        bench.error("SHADOW_IN_USE at P0_(s+9) + " + std::to_string(offset - 100) + ": " + status_text(status));
+      continue;
+    }
+
+    uint64_t ready = shifted(last, offset);
+    if (bench.apb_at(ready - 1, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT).slverr) bench.error("COMMIT refused");
+    uint64_t free = std::max(ready, last + 1);
+    Walk walk = walk_from_grant(bench, free + 1);
+    std::string what = "COMMIT with C = P0_(s+9)";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    bench.note(what + ": W " + std::to_string(free) + ", Q " + std::to_string(walk.check));
+    uint32_t before = bench.apb_at(walk.check - 2, DCT_REG_CFG_STATUS, false).rdata;
+    uint32_t after = bench.apb_at(walk.check + 1, DCT_REG_CFG_STATUS, false).rdata;
+    if (!(before & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(before) != DCT_RESULT_OK)
+      bench.error(what + ": walk already ended in Q - 2, " + status_text(before));
+    if ((after & DCT_CFG_STATUS_BUSY) || DCT_CFG_STATUS_RESULT(after) != DCT_RESULT_MISMATCH)
+      bench.error(what + ": no MISMATCH in Q + 1, " + status_text(after));
+    bench.model().walk_done();
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
 TestRegistration check_decision("top_contend_check_decision", test_check_decision);
 TestRegistration cancel_commit_swap("top_contend_cancel_commit_swap", test_cancel_commit_swap);
 TestRegistration cancel_rollback_swap("top_contend_cancel_rollback_swap", test_cancel_rollback_swap);
@@ -799,6 +855,7 @@ TestRegistration read_ue_decision("top_contend_read_ue_decision", test_read_ue_d
 TestRegistration spy_trigger_waiting("top_contend_spy_trigger_waiting", test_spy_trigger_waiting);
 TestRegistration commit_playback("top_contend_commit_playback", test_commit_playback);
 TestRegistration walk_upset_edge("top_contend_walk_upset_edge", test_walk_upset_edge);
+TestRegistration commit_drain_end("top_contend_commit_drain_end", test_commit_drain_end);
 
 }  // namespace
 
