@@ -865,7 +865,9 @@ walk read and D the cycle in which the post-reset clear is done.
      - ``mon_irq`` (reads at ``P0 + 1`` and ``P0 + 2``), ``mon_random``
    * - MON_ENABLE write and its event
      - the enable acts from ``t + 2``, ``irq`` from ``t + 3``
-     - ``mon_irq``, ``mon_random`` (``irq`` compared in every cycle)
+     - ``top_contend_enable_event`` (enable with access from ``E - 5`` to
+       ``E + 4``, ``irq`` low in the cycle before ``max(E + 4, t + 3)``),
+       ``mon_irq``, ``mon_random`` (``irq`` compared in every cycle)
    * - many events of one counter in one cycle
      - all counted, up to saturation
      - ``mon_lanes``, ``mon_memory``; saturation in ``mon_unit`` only
@@ -1384,12 +1386,12 @@ tests of commit 0bbf79f: a worst MET error of 0.51 LSB, a worst MHT error of
 0.51 LSB, no phi outside its bin and exact ET, HT and jet sums (1,039
 crossings, 1,933 jets).
 
-The list now has 137 entries. The three added after that run
+The list now has 138 entries. The three added after that run
 (``top_rollback_walk``, ``top_rollback_walk_resync`` and
-``top_spy_ring_words``), the seventeen ``top_contend_*`` entries of
+``top_spy_ring_words``), the eighteen ``top_contend_*`` entries of
 `Requests that meet`_ and the RTL changes made after commit 489a9d3 have not
 been through a clean-clone run. The ``top_contend_*`` entries were run one by
-one on the CORE 8 build, where thirteen pass and four fail as listed in the
+one on the CORE 8 build, where fourteen pass and four fail as listed in the
 known issues of the README. They needed three changes to the model (a TRIGGER
 in the cycle of an event trigger, the banks of crossings before the target of
 an open commit, and a read-modify-write leaving its row clean), after which

@@ -839,6 +839,38 @@ void test_commit_drain_end(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+// MON_ENABLE write meeting the event of its bit
+//
+// A bad frame in crossing k sets LANE_ERROR with E = P0_k, from E + 3 on. An
+// enable with access t acts from t + 2, so irq rises in max(E + 4, t + 3).
+// The testbench compares irq with the model in every cycle, and the test
+// checks the level once both have passed.
+void test_enable_event(Bench& bench) {
+  lock(bench);
+  configure(bench, unity_config(bench.core()), 1);
+  for (int offset = -5; offset <= 4; ++offset) {
+    bench.expect_write(DCT_REG_MON_ENABLE, 0, false, "MON_ENABLE off");
+    bench.expect_write(DCT_REG_MON_STATUS, DCT_MON_STATUS_MASK, false, "MON_STATUS clear");
+    uint64_t k = calibrating(bench, bench.cycle()) + 4;
+    bench.lanes().inject(pick(bench.rng(), 0, bench.lanes().lanes() - 1), k, LaneError::kCrc);
+    uint64_t event = phase0(bench, k);
+    uint64_t access = shifted(event, offset);
+    bench.apb_at(access, DCT_REG_MON_ENABLE, true, DCT_MON_LANE_ERROR);
+    uint64_t rise = std::max(event + 4, access + 3);
+    std::string what = "enable with access P0_k";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    // irq() is the level sampled at the last edge, cycle() - 1
+    if (bench.cycle() < rise) {
+      bench.run_until([&] { return bench.cycle() >= rise; }, 9 * 4, "the edge before the rise");
+      if (bench.irq()) bench.error("irq high before cycle " + std::to_string(rise) + " after an " + what);
+    }
+    bench.run_until([&] { return bench.cycle() > rise + 1; }, 9 * 4, "the interrupt");
+    if (!bench.irq()) bench.error("irq low after an " + what);
+  }
+  bench.expect_write(DCT_REG_MON_ENABLE, 0, false, "MON_ENABLE off");
+  bench.run_crossings(crossings(bench, 10));
+}
+
 TestRegistration check_decision("top_contend_check_decision", test_check_decision);
 TestRegistration cancel_commit_swap("top_contend_cancel_commit_swap", test_cancel_commit_swap);
 TestRegistration cancel_rollback_swap("top_contend_cancel_rollback_swap", test_cancel_rollback_swap);
@@ -856,6 +888,7 @@ TestRegistration spy_trigger_waiting("top_contend_spy_trigger_waiting", test_spy
 TestRegistration commit_playback("top_contend_commit_playback", test_commit_playback);
 TestRegistration walk_upset_edge("top_contend_walk_upset_edge", test_walk_upset_edge);
 TestRegistration commit_drain_end("top_contend_commit_drain_end", test_commit_drain_end);
+TestRegistration enable_event("top_contend_enable_event", test_enable_event);
 
 }  // namespace
 
