@@ -745,6 +745,12 @@ walk read and D the cycle in which the post-reset clear is done.
    * - two APB transfers to one row
      - one transfer at a time, so the second sees the first
      - read-back in ``top_contend_write_scrub_row`` and ``top_ue_repair``
+   * - APB read of the shadow issued around a swap
+     - a read that finds its bank active or draining when it is issued is
+       served in phase 8
+     - ``top_contend_read_ue_decision`` (reads with access up to one cycle
+       before ``P0_s``), ``mem_read_across_swap_core16``,
+       ``mem_protocol_core8``
    * - APB table transfer and a checksum walk
      - the transfer waits and completes as one with access ``I_L + 5``
      - ``top_rollback_walk``
@@ -894,18 +900,28 @@ bank and a bank clear up one or two cycles before ``rst_n`` falls, holds them
 through the reset and checks that ``pready`` stays low in reset and that they
 complete in ``D + 1``, ``D + 4``, ``D + 5`` or, for the tables, after D.
 
-The specification leaves five of these meetings open. A CANCEL with access ``P0_s - 1`` or ``P0_s`` meets the swap it would stop.
-The design cancels at ``P0_s - 1``, and at ``P0_s`` answers OKAY and swaps
+The specification leaves five of these meetings open. A CANCEL with access
+``P0_s - 1`` or ``P0_s`` meets the swap it would stop. The design cancels at ``P0_s - 1``, and at ``P0_s`` answers OKAY and swaps
 anyway, which breaks either reading of the CANCEL rules. A ROLLBACK with
 access up to ``P0_b - 1`` swaps at b in the design, and one at ``P0_b`` an
-orbit later. The specification does not name which crossing a resync cuts:
-the design keeps crossing s for a RESYNC access from ``P0_s - 1`` and cuts it
+orbit later. The specification does not name which crossing a resync cuts.
+The design keeps crossing s for a RESYNC access from ``P0_s - 1`` and cuts it
 up to ``P0_s - 2``, while the model cuts it up to ``P0_s - 1``. A TRIGGER one
 cycle after an event trigger is refused by the letter of the SLVERR table but
 TRIGGERED only shows from ``c + 2``, and the design accepts it. Last, the
 cycle in which a shadow-side write checks whether its bank is in use is not
-given relative to its access cycle, so the end of a drain is tested only
-loosely, where the model accepts either side of it.
+given relative to its access cycle, so a write at the end of a drain is
+tested only loosely, where the model accepts either side of it.
+
+Two more meetings are not checked at their boundary. Reads of BCN, ORBIT,
+LINK_STATUS and the LANE_ALIGNED registers meet the phase 0 or the lane event
+that changes them, and the specification does not say which cycle's state
+they return. The model leaves BCN and ORBIT open for
+a cycle either side of a phase 0 and the link registers for 16 cycles after a
+change, so no test checks them there. The same holds for a LANE_MASK write
+near the phase 8 that samples it, where the specification allows either
+crossing but the model knows only one, so the tests keep such writes in
+mid-crossing.
 
 Unit tests
 ----------
