@@ -916,9 +916,9 @@ tested only loosely, where the model accepts either side of it.
 Two more meetings are not checked at their boundary. Reads of BCN, ORBIT,
 LINK_STATUS and the LANE_ALIGNED registers meet the phase 0 or the lane event
 that changes them, and the specification does not say which cycle's state
-they return. The model leaves BCN and ORBIT open for
-a cycle either side of a phase 0 and the link registers for 16 cycles after a
-change, so no test checks them there. The same holds for a LANE_MASK write
+they return. The model leaves BCN and ORBIT open for a cycle either side of
+a phase 0 and the link registers for 16 cycles either side of a change, so no
+test checks them there. The same holds for a LANE_MASK write
 near the phase 8 that samples it, where the specification allows either
 crossing but the model knows only one, so the tests keep such writes in
 mid-crossing.
