@@ -600,7 +600,6 @@ void test_write_scrub_row(Bench& bench) {
 void test_read_ue_decision(Bench& bench) {
   lock(bench);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
-  auto& rng = bench.rng();
   const int positions = bench.model().cal_positions();
   std::vector<int> broken[2];  // uncorrectable CAL rows left in each bank
   uint32_t epoch = 0x80;
