@@ -780,7 +780,9 @@ walk read and D the cycle in which the post-reset clear is done.
        ``P0_s - 1``, ``pready`` from ``P0_s - 1`` on)
    * - COMMIT and ROLLBACK
      - the one accepted first wins, the other returns SLVERR
-     - ``top_rollback``, ``top_active_write`` (both bits in one write)
+     - ``top_rollback`` (COMMIT after ROLLBACK), ``top_contend_rollback_bc0``
+       (ROLLBACK while a commit of the clean shadow walks and while it is
+       armed), ``top_active_write`` (two command bits in one write)
    * - CANCEL and the swap of an armed commit or a pending rollback
      - CANCEL up to ``P0_s - 2`` cancels, from ``P0_s + 1`` it finds nothing
        pending; silent on ``P0_s - 1`` and ``P0_s``

@@ -272,6 +272,19 @@ void test_rollback_bc0(Bench& bench) {
   lock(bench);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
+
+  // a commit of the clean shadow accepted first refuses the ROLLBACK, which then goes once it is cancelled
+  wait_shadow_free(bench);
+  bool ue = false;
+  bench.expect_write(DCT_REG_COMMIT_CRC, bench.model().walk_crc(bench.shadow_bank(), ue), false, "COMMIT_CRC");
+  bench.expect_write(DCT_REG_COMMIT_ORBIT, (bench.read(DCT_REG_ORBIT) + 20) & 0xFFFFFF, false, "COMMIT_ORBIT");
+  bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+  bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, true, "ROLLBACK while the walk runs");
+  bench.run_until([&] { return (bench.status() & DCT_CFG_STATUS_ARMED) != 0; }, 9 * 24, "the commit to arm");
+  bench.model().walk_done();
+  bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, true, "ROLLBACK while a commit is armed");
+  bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_CANCEL, false, "CANCEL");
+  bench.run_crossings(2);
   for (int offset = -4; offset <= 1; ++offset) {
     wait_shadow_free(bench);
     int active = bench.model().active_bank();
