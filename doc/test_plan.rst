@@ -1415,8 +1415,9 @@ in the cycle of an event trigger, the banks of crossings before the target of
 an open commit, and a read-modify-write leaving its row clean), after which
 eighteen CORE 8 entries that use those paths (``top_stress_s1`` to
 ``top_stress_s3``, ``top_commit_scrub_ue``, the spy capture and monitor
-memory entries among them) were run again and passed. The full and lite
-builds were not run. Two faults found by
+memory entries among them) were run again and passed, as were
+``top_spy_registers`` and ``top_spy_capture_register`` on the full build. The
+rest of the full build and the lite build were not run again. Two faults found by
 these tests were fixed in the design: the e/gamma row store was read after
 the next crossing had overwritten it, and at CORE 8 the framer took the
 sorter and sum results of the next crossing.
