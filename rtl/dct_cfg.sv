@@ -138,6 +138,7 @@ module dct_cfg
   logic commit_pending;
   logic armed;
   logic rollback_pending;
+  logic swap_flip;
   logic dirty;
   logic swapped;
   dct_result_e result;
@@ -346,7 +347,9 @@ module dct_cfg
   // Command checks
   assign bank_writable = (target_bank != active_bank) && !shadow_in_use && !shadow_locked;
   assign commit_ok = !commit_pending && !rollback_pending && lnk_cfg_locked;
-  assign cancel_ok = commit_pending || rollback_pending;
+  // A CANCEL in the phase 0 of the swap crossing comes too late, because the
+  // crossing already runs on the new bank, so it finds nothing to cancel.
+  assign cancel_ok = (commit_pending || rollback_pending) && !swap_flip;
   // Refuse ROLLBACK while the walk of a failed commit holds the table port. The
   // swap would put the walked bank in use, and the walk would then never end.
   assign rollback_ok = swapped && !dirty && !shadow_locked && lnk_cfg_locked && port_free;
@@ -629,6 +632,7 @@ module dct_cfg
       .swap_apb_commit_pending(commit_pending),
       .swap_apb_armed(armed),
       .swap_apb_rollback_pending(rollback_pending),
+      .swap_apb_flip(swap_flip),
       .swap_apb_dirty(dirty),
       .swap_apb_swapped(swapped),
       .swap_apb_result(result),

@@ -45,6 +45,7 @@ module dct_cfg_swap
     output logic swap_apb_commit_pending,
     output logic swap_apb_armed,
     output logic swap_apb_rollback_pending,
+    output logic swap_apb_flip,
     output logic swap_apb_dirty,
     output logic swap_apb_swapped,
     output dct_result_e swap_apb_result,
@@ -332,6 +333,7 @@ module dct_cfg_swap
   assign swap_apb_commit_pending = (commit_state_q != COMMIT_IDLE);
   assign swap_apb_armed = (commit_state_q == COMMIT_ARMED);
   assign swap_apb_rollback_pending = rollback_pending_q;
+  assign swap_apb_flip = flip;
   assign swap_apb_dirty = dirty_q;
   assign swap_apb_swapped = swapped_q;
   assign swap_apb_result = result_q;

@@ -40,6 +40,7 @@ module dct_cfg_swap_fv
   logic             swap_apb_commit_pending;
   logic             swap_apb_armed;
   logic             swap_apb_rollback_pending;
+  logic             swap_apb_flip;
   logic             swap_apb_dirty;
   logic             swap_apb_swapped;
   dct_result_e      swap_apb_result;
@@ -76,6 +77,7 @@ module dct_cfg_swap_fv
       .swap_apb_commit_pending  (swap_apb_commit_pending),
       .swap_apb_armed           (swap_apb_armed),
       .swap_apb_rollback_pending(swap_apb_rollback_pending),
+      .swap_apb_flip(swap_apb_flip),
       .swap_apb_dirty           (swap_apb_dirty),
       .swap_apb_swapped         (swap_apb_swapped),
       .swap_apb_result          (swap_apb_result),
