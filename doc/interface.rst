@@ -350,10 +350,15 @@ Resync
 ~~~~~~
 
 Writing ``LINK_CTRL.RESYNC`` unaligns every lane, stops the BCN and orbit
-counters and unlocks the block. Crossings whose phase 0 came at or before the
-resync finish and are output, and no later crossing is. The BCN and ORBIT
-registers keep the values of the last processed crossing. A pending commit or rollback fails with result RESYNC. The
-aligner then locks again as after reset.
+counters and unlocks the block. The resync takes effect in cycle ``a + 1`` of
+a write with access cycle ``a``. Crossings whose phase 0 is at or before
+``a + 1`` finish and are output, and no later crossing is. The BCN and ORBIT
+registers keep the values of the last processed crossing. A commit or
+rollback whose swap crossing s is still output (``P0_s <= a + 1``) swaps as
+usual, and a pending one whose swap crossing is cut fails with result RESYNC.
+For example, a RESYNC with access cycle ``P0_s - 1`` lets crossing s run on
+the new bank, and one with access cycle ``P0_s - 2`` cuts s and fails the
+commit. The aligner then locks again as after reset.
 
 A RESYNC write with access cycle ``a`` also discards a BC0 event that would
 lock the block in cycle ``a + 1``. If that event used a pending
@@ -1025,7 +1030,8 @@ valid while ``pready`` is high.
    * - CFG_CTRL
      - more than one of bits [2:0] set (higher bits are ignored); COMMIT while
        a commit or rollback is pending or
-       while unlocked; CANCEL with nothing pending; ROLLBACK when no swap has
+       while unlocked; CANCEL with nothing pending, or with its access cycle
+       in the phase 0 of the swap crossing; ROLLBACK when no swap has
        happened since reset, the shadow is dirty, a commit or rollback is
        pending, the block is unlocked, or a checksum walk holds the table
        request port (see `Walk timing`_)
@@ -1036,8 +1042,8 @@ valid while ``pready`` is high.
        offset that is not a spy register
    * - SPY_CTRL
      - more than one of bits [3:0] set (higher bits are ignored); ARM or PLAY
-       while the spy is busy; TRIGGER while capture is not running or after a
-       trigger was taken; PLAY while unlocked or when the tag of entry FIRST
+       while the spy is busy; TRIGGER while capture is not running or while
+       TRIGGERED reads 1 in its access cycle; PLAY while unlocked or when the tag of entry FIRST
        is ``ORBIT_LEN`` or more; STOP while neither capture nor playback runs
    * - SPY_CONFIG, SPY_PLAY, PLAY_LANES_LO, PLAY_LANES_HI, SPY_TAG,
        SPY_DATA_LO, SPY_DATA_HI, SPY_DATA_VALID
@@ -1101,7 +1107,10 @@ whose ``pready`` is at or before the phase 0 of the swap, that finds an
 uncorrectable row fails the commit with UE. A row found uncorrectable by a
 read issued in the decision phase 8 or later belongs to the new active bank
 and is masked and flagged like any other. CANCEL fails a pending commit or
-rollback with CANCELLED, and a resync with RESYNC. A failed commit unlocks the
+rollback with CANCELLED, and a resync with RESYNC. A CANCEL with its access
+cycle at or before ``P0_s - 1`` stops the swap, and one in the phase 0 of the
+swap crossing ``P0_s`` is too late, returns SLVERR and leaves the swap and its
+result as they are. A failed commit unlocks the
 shadow and leaves the banks as they were. `Walk timing`_ gives the cycle of
 each of these results.
 
@@ -1378,7 +1387,10 @@ and the failed commit ``T = m + 37``, when those crossings are captured. A
 commit that fails with RESYNC has its c while the block is unlocked, so T is
 the first crossing captured after the next lock.
 Triggers that come in the same cycle are one trigger. Further triggers are
-ignored until the next ARM. TRIGGERED and ``SPY_POSITION.TRIGGER`` show the
+ignored until the next ARM. A TRIGGER command whose access cycle comes after
+an earlier trigger but before TRIGGERED shows it (cycle ``c + 1``, or up to
+``R_T + 1`` while the trigger waits for T) is accepted with OKAY and ignored
+in the same way. TRIGGERED and ``SPY_POSITION.TRIGGER`` show the
 trigger from cycle ``c + 2``, or from ``R_T + 2`` when it waited for T.
 
 ``SPY_CONFIG.POST_COUNT`` (N, 0 to 63) is the number of crossings captured
