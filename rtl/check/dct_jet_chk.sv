@@ -19,6 +19,11 @@ module dct_jet_chk
     input dct_jet_t       [JET_SLOTS-1:0]           jet_all_jets,
     input logic                                     jet_all_valid,
     input dct_xing_t                                jet_all_xing,
+    input dct_xing_t                                cal_all_xing,
+    input logic                                     xing_capture,
+    input logic                                     xing_advance,
+    input logic                                     calib_slot_last_pair,
+    input logic                                     calib_valid_hold,
     input logic                                     strip_all_valid_p0,
     input logic           [   PAIR_W-1:0]           strip_all_pair_p0,
     input logic           [          1:0][CORE-1:0] seed_pile_seed_p2
@@ -147,6 +152,97 @@ module dct_jet_chk
         int'(jet_all_jets[slot].phi[3:2]) * (CORE / 4) + int'(jet_all_jets[slot].eta[3:2]) == slot);
   end
 
+  // Sideband hand-off. A crossing is walked only when its row stream began with group 0,
+  // and the rows' sideband of such a crossing must move on to the pair walk before the
+  // next crossing's group 7 replaces it.
+  logic chk_rows_started;
+  logic chk_rows_whole;
+  logic chk_xing_pending;
+
+  assign chk_rows_whole = cal_all_row_valid && cal_all_row_index == 3'd7 && chk_rows_started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_rows_started <= 1'b0;
+    end else if (cal_all_row_valid) begin
+      chk_rows_started <= cal_all_row_index == 3'd0 ||
+          (chk_rows_started && cal_all_row_index != 3'd7);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_xing_pending <= 1'b0;
+    end else if (xing_capture || xing_advance) begin
+      chk_xing_pending <= chk_rows_whole;
+    end
+  end
+
+  a_xing_not_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xing_capture |-> !chk_xing_pending || xing_advance);
+
+  a_xing_advance_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) xing_advance |-> chk_xing_pending);
+
+  // A finished crossing waits in the holding register until phase 8 reads it
+  a_hold_not_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      calib_slot_last_pair && calib_valid_hold |-> lnk_all_phase == MAINT_PHASE);
+
+  // The sideband of every crossing reaches the jet output unchanged, with MEM_UE
+  // only added to
+  localparam int CHK_XINGS = 8;
+  localparam int CHK_XING_W = $clog2(CHK_XINGS);
+
+  dct_xing_t [CHK_XINGS-1:0] chk_xing_queue;
+  logic [CHK_XING_W-1:0] chk_xing_write;
+  logic [CHK_XING_W-1:0] chk_xing_read;
+  logic [CHK_XING_W:0] chk_xing_count;
+  logic chk_xing_push;
+  dct_xing_t chk_xing_expected;
+
+  assign chk_xing_push = chk_rows_whole;
+  assign chk_xing_expected = chk_xing_queue[chk_xing_read];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_xing_write <= '0;
+      chk_xing_read  <= '0;
+      chk_xing_count <= '0;
+    end else if (chk_xing_push || jet_all_valid) begin
+      chk_xing_write <= chk_xing_write + CHK_XING_W'(chk_xing_push);
+      chk_xing_read <= chk_xing_read + CHK_XING_W'(jet_all_valid);
+      chk_xing_count <= chk_xing_count + (CHK_XING_W + 1)'(chk_xing_push) -
+          (CHK_XING_W + 1)'(jet_all_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chk_xing_push) begin
+      chk_xing_queue[chk_xing_write] <= cal_all_xing;
+    end
+  end
+
+  a_xing_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_xing_count < (CHK_XING_W + 1)'(CHK_XINGS));
+
+  a_jets_have_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) jet_all_valid |-> chk_xing_count != '0);
+
+  a_xing_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_all_valid && chk_xing_count != '0 |->
+      jet_all_xing.valid == chk_xing_expected.valid &&
+      jet_all_xing.bcn == chk_xing_expected.bcn &&
+      jet_all_xing.bc0 == chk_xing_expected.bc0 &&
+      jet_all_xing.orbit == chk_xing_expected.orbit &&
+      jet_all_xing.bank == chk_xing_expected.bank &&
+      jet_all_xing.lane_bad == chk_xing_expected.lane_bad &&
+      jet_all_xing.playback == chk_xing_expected.playback &&
+      (jet_all_xing.mem_ue || !chk_xing_expected.mem_ue));
+
   // Unused by the properties above
   logic unused_check;
 
@@ -157,18 +253,23 @@ endmodule
 bind dct_jet dct_jet_chk #(
     .CORE(CORE)
 ) u_dct_jet_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .lnk_all_phase     (lnk_all_timing.phase),
-    .cal_all_row_valid (cal_all_row_valid),
-    .cal_all_row_index (cal_all_row_index),
-    .cal_all_bank      (cal_all_xing.bank),
-    .jet_mem_rd        (jet_mem_rd),
-    .mem_jet_rdata     (mem_jet_rdata),
-    .jet_all_jets      (jet_all_jets),
-    .jet_all_valid     (jet_all_valid),
-    .jet_all_xing      (jet_all_xing),
-    .strip_all_valid_p0(strip_all_valid_p0),
-    .strip_all_pair_p0 (strip_all_pair_p0),
-    .seed_pile_seed_p2 (seed_pile_seed_p2)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lnk_all_phase       (lnk_all_timing.phase),
+    .cal_all_row_valid   (cal_all_row_valid),
+    .cal_all_row_index   (cal_all_row_index),
+    .cal_all_bank        (cal_all_xing.bank),
+    .jet_mem_rd          (jet_mem_rd),
+    .mem_jet_rdata       (mem_jet_rdata),
+    .jet_all_jets        (jet_all_jets),
+    .jet_all_valid       (jet_all_valid),
+    .jet_all_xing        (jet_all_xing),
+    .cal_all_xing        (cal_all_xing),
+    .xing_capture        (xing_capture),
+    .xing_advance        (xing_advance),
+    .calib_slot_last_pair(u_calib.slot_last_pair),
+    .calib_valid_hold    (u_calib.calib_calib_valid_hold),
+    .strip_all_valid_p0  (strip_all_valid_p0),
+    .strip_all_pair_p0   (strip_all_pair_p0),
+    .seed_pile_seed_p2   (seed_pile_seed_p2)
 );
