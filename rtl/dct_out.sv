@@ -55,7 +55,7 @@ module dct_out
   localparam int PAYLOAD_WORDS = 6;
   localparam int PAYLOAD_W = PAYLOAD_WORDS * LANE_WORD_W;
   localparam int ENTRY_W = 24;
-  localparam int LANE_BAD_W = 36;
+  localparam int LANE_BAD_W = LANES_MAX;
   localparam int RECORDS = 8;
   localparam int RECORD_W = $clog2(RECORDS);
   localparam int WORD_W = $clog2(WORDS_PER_XING);
