@@ -13,22 +13,30 @@ package dct_pkg;
   localparam int LANE_PATCH = 4;
   localparam int DESKEW_MAX = 4;
   localparam int BAD_RUN_UNLOCK = 3;
-  localparam logic [7:0] SYNC_MARKER = 8'hBC;
+  localparam int SYNC_MARKER_W = 8;
+  localparam logic [SYNC_MARKER_W-1:0] SYNC_MARKER = SYNC_MARKER_W'('hBC);
   localparam int LANE_ID_W = 8;
+
+  // Tower position inside the core
+  localparam int CORE_ETA_W = $clog2(CORE_MAX);
+  localparam int CORE_PHI_W = $clog2(CORE_MAX);
 
   // Crossing schedule
   localparam int PHASES = 9;
   localparam int PHASE_W = 4;
   localparam int DATA_PHASES = 8;
-  localparam logic [PHASE_W-1:0] MAINT_PHASE = 4'd8;
+  localparam logic [PHASE_W-1:0] MAINT_PHASE = PHASE_W'(8);
+  localparam int ROW_GROUPS = DATA_PHASES;
+  localparam int ROW_GROUP_W = $clog2(ROW_GROUPS);
+  localparam logic [ROW_GROUP_W-1:0] LAST_ROW_GROUP = ROW_GROUP_W'(ROW_GROUPS - 1);
   localparam int LATENCY = 72;
   localparam int FIRST_BCN = 2;
   localparam int DRAIN_XINGS = 9;
   localparam int BCN_W = 12;
   localparam int ORBIT_W = 24;
   localparam int EPOCH_W = 8;
-  localparam logic [BCN_W-1:0] ORBIT_LEN_RESET = 12'd3564;
-  localparam logic [BCN_W-1:0] ORBIT_LEN_MIN = 12'd16;
+  localparam logic [BCN_W-1:0] ORBIT_LEN_RESET = BCN_W'(3564);
+  localparam logic [BCN_W-1:0] ORBIT_LEN_MIN = BCN_W'(16);
 
   // Word in the alignment register at which the link and the spy sample ORBIT_LEN
   // for the next crossing
@@ -74,6 +82,8 @@ package dct_pkg;
   localparam int JET_OFFSET_W = 10;
   localparam int JET_ENTRY_W = 27;
   localparam int JET_ENTRIES_PER_ROW = 8;
+  localparam int JET_BLOCK = 4;
+  localparam int JET_BLOCK_OFFSET_W = $clog2(JET_BLOCK);
 
   // Sums
   localparam int SUM_W = 20;
@@ -103,6 +113,7 @@ package dct_pkg;
   localparam int MEM_RD_EXTRA = 1;
   localparam int MEM_RD_LATENCY = 1 + MEM_RD_EXTRA + DEC_LATENCY;
   localparam int APB_WORDS_PER_ROW = 7;
+  localparam int CHECKSUM_W = 32;
 
   // SRAM instance numbers seen by the upset injector
   localparam int SRAM_ID_CAL_A = 0;
@@ -114,6 +125,12 @@ package dct_pkg;
   // APB
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
+
+  // Table window addressing
+  localparam int WINDOW_ROW_W = 8;
+  localparam int WINDOW_WORD_W = 3;
 
   // Register offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -186,7 +203,7 @@ package dct_pkg;
     PLAY_RESULT_NO_BCN = 3'd3,
     PLAY_RESULT_RESYNC = 3'd4
   } dct_play_result_e;
-  localparam logic [31:0] ID_VALUE = 32'h0DC7_0001;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h0DC7_0001;
 
   // Register windows served outside dct_cfg: MON at 0x0200-0x03FF, SPY at 0x0400-0x05FF
   localparam int UNIT_WINDOW_ADDR_W = 9;
@@ -333,15 +350,15 @@ package dct_pkg;
   } dct_params_t;
 
   localparam dct_params_t PARAMS_RESET = '{
-      epoch: 8'h00,
-      eg_seed_thr: 10'd4,
-      eg_he_ratio: 8'h10,
-      eg_iso_ratio: 8'h20,
-      jet_seed_thr: 11'd8,
-      pu_factor: 8'h60,
-      sum_tower_thr: 11'd1,
-      ht_thr: 16'd16,
-      phi_offset: 7'd0
+      epoch: EPOCH_W'(0),
+      eg_seed_thr: LAYER_ET_W'(4),
+      eg_he_ratio: RATIO_W'('h10),
+      eg_iso_ratio: RATIO_W'('h20),
+      jet_seed_thr: TOWER_ET_W'(8),
+      pu_factor: PU_FACTOR_W'('h60),
+      sum_tower_thr: TOWER_ET_W'(1),
+      ht_thr: JET_ET_W'(16),
+      phi_offset: PHI_OFFSET_W'(0)
   };
 
   // e/gamma candidate
@@ -349,16 +366,16 @@ package dct_pkg;
     logic valid;
     logic fg;
     logic iso;
-    logic [3:0] phi;
-    logic [3:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
     logic [EG_ET_W-1:0] et;
   } dct_eg_cand_t;
 
   // Calibrated jet
   typedef struct packed {
     logic valid;
-    logic [3:0] phi;
-    logic [3:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
     logic [JET_ET_W-1:0] et;
   } dct_jet_t;
 
@@ -401,10 +418,10 @@ package dct_pkg;
     logic table_jet;
     logic bank;
     logic in_use;
-    logic [7:0] row;
-    logic [2:0] word;
+    logic [WINDOW_ROW_W-1:0] row;
+    logic [WINDOW_WORD_W-1:0] word;
     logic [APB_DATA_W-1:0] wdata;
-    logic [3:0] strb;
+    logic [APB_STRB_W-1:0] strb;
   } dct_tbl_req_t;
 
   typedef struct packed {
@@ -417,7 +434,7 @@ package dct_pkg;
   typedef struct packed {
     logic done;
     logic ue;
-    logic [31:0] crc;
+    logic [CHECKSUM_W-1:0] crc;
   } dct_walk_rsp_t;
 
   // Register port from dct_cfg to a unit that serves its own window. The
@@ -428,7 +445,7 @@ package dct_pkg;
     logic write;
     logic [UNIT_WINDOW_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] wdata;
-    logic [3:0] strb;
+    logic [APB_STRB_W-1:0] strb;
   } dct_reg_req_t;
 
   typedef struct packed {
