@@ -10,19 +10,19 @@ module dct_jet
     localparam int TPC       = GRID * GRID / 8,
     localparam int JET_SLOTS = CORE * CORE / 16
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  dct_timing_t                    lnk_all_timing,
-    input  dct_tower_t     [      TPC-1:0] cal_all_row,
-    input  logic                           cal_all_row_valid,
-    input  logic           [          2:0] cal_all_row_index,
-    input  dct_xing_t                      cal_all_xing,
-    input  dct_params_t    [          1:0] cfg_all_params,
-    output dct_tbl_rd_t    [          1:0] jet_mem_rd,
-    input  dct_tbl_rdata_t [          1:0] mem_jet_rdata,
-    output dct_jet_t       [JET_SLOTS-1:0] jet_all_jets,
-    output logic                           jet_all_valid,
-    output dct_xing_t                      jet_all_xing
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  dct_timing_t                      lnk_all_timing,
+    input  dct_tower_t     [        TPC-1:0] cal_all_row,
+    input  logic                             cal_all_row_valid,
+    input  logic           [ROW_GROUP_W-1:0] cal_all_row_index,
+    input  dct_xing_t                        cal_all_xing,
+    input  dct_params_t    [            1:0] cfg_all_params,
+    output dct_tbl_rd_t    [            1:0] jet_mem_rd,
+    input  dct_tbl_rdata_t [            1:0] mem_jet_rdata,
+    output dct_jet_t       [  JET_SLOTS-1:0] jet_all_jets,
+    output logic                             jet_all_valid,
+    output dct_xing_t                        jet_all_xing
 );
 
   localparam int PAIRS = CORE / 2;
@@ -82,8 +82,8 @@ module dct_jet
   logic [BLOCK_COLS-1:0] pile_calib_seed_p6;
   logic [BLOCK_COLS-1:0][JET_RAW_W-1:0] pile_calib_et_p6;
   logic [BLOCK_COLS-1:0][JET_CODE_W-1:0] pile_calib_code_p6;
-  logic [BLOCK_COLS-1:0][3:0] pile_calib_eta_p6;
-  logic [BLOCK_COLS-1:0][3:0] pile_calib_phi_p6;
+  logic [BLOCK_COLS-1:0][CORE_ETA_W-1:0] pile_calib_eta_p6;
+  logic [BLOCK_COLS-1:0][CORE_PHI_W-1:0] pile_calib_phi_p6;
 
   dct_jet_pileup #(
       .CORE(CORE)
@@ -114,7 +114,7 @@ module dct_jet
   logic xing_capture;
   logic xing_advance;
 
-  assign xing_capture = cal_all_row_valid && cal_all_row_index == 3'd7;
+  assign xing_capture = cal_all_row_valid && cal_all_row_index == LAST_ROW_GROUP;
   assign xing_advance = strip_all_valid_p0 && strip_all_pair_p0 == PAIR_W'(PAIRS - 1);
 
   always_ff @(posedge clk) begin

@@ -21,8 +21,8 @@ module dct_jet_calib
     input  logic           [BLOCK_COLS-1:0]                 pile_calib_seed_p6,
     input  logic           [BLOCK_COLS-1:0][ JET_RAW_W-1:0] pile_calib_et_p6,
     input  logic           [BLOCK_COLS-1:0][JET_CODE_W-1:0] pile_calib_code_p6,
-    input  logic           [BLOCK_COLS-1:0][           3:0] pile_calib_eta_p6,
-    input  logic           [BLOCK_COLS-1:0][           3:0] pile_calib_phi_p6,
+    input  logic           [BLOCK_COLS-1:0][CORE_ETA_W-1:0] pile_calib_eta_p6,
+    input  logic           [BLOCK_COLS-1:0][CORE_PHI_W-1:0] pile_calib_phi_p6,
     output dct_tbl_rd_t    [           1:0]                 jet_mem_rd,
     input  dct_tbl_rdata_t [           1:0]                 mem_jet_rdata,
     output dct_jet_t       [ JET_SLOTS-1:0]                 jet_all_jets,
@@ -43,8 +43,8 @@ module dct_jet_calib
     logic seed;
     logic [JET_RAW_W-1:0] et;
     logic [JET_CODE_W-1:0] code;
-    logic [3:0] eta;
-    logic [3:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
   } slot_t;
 
   // Read k of a position serves block row k / COLS_PER_POSITION and block column
@@ -115,8 +115,8 @@ module dct_jet_calib
     logic [SLOT_W-1:0] slot;
     logic [JET_RAW_W-1:0] et;
     logic [ENTRY_SELECT_W-1:0] entry;
-    logic [3:0] eta;
-    logic [3:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
   } request_t;
 
   slot_t [JET_SLOTS-1:0] calib_calib_slot_read;
@@ -188,7 +188,7 @@ module dct_jet_calib
       request.last = issue_read == READ_W'(SLOTS_PER_POSITION - 1);
       request.read = issue_valid && chosen.seed;
       request_row = TABLE_ROW_ADDR_W'({
-        chosen.eta & 4'(CORE / 2 - 1), chosen.code[JET_CODE_W-1:ENTRY_SELECT_W]
+        chosen.eta & CORE_ETA_W'(CORE / 2 - 1), chosen.code[JET_CODE_W-1:ENTRY_SELECT_W]
       });
       request.slot = '0;
       for (int read = 0; read < SLOTS_PER_POSITION; read++) begin
@@ -229,8 +229,8 @@ module dct_jet_calib
     logic [SLOT_W-1:0] slot;
     logic [PRODUCT_W-1:0] product;
     logic signed [JET_OFFSET_W-1:0] offset;
-    logic [3:0] eta;
-    logic [3:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
   } gain_stage_t;
 
   typedef struct packed {
@@ -241,8 +241,8 @@ module dct_jet_calib
     logic [SLOT_W-1:0] slot;
     logic [ROUNDED_W-1:0] rounded;
     logic signed [JET_OFFSET_W-1:0] offset;
-    logic [3:0] eta;
-    logic [3:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
   } round_stage_t;
 
   logic answer_valid;

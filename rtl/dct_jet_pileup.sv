@@ -28,8 +28,8 @@ module dct_jet_pileup
     output logic        [ BLOCK_COLS-1:0]                                  pile_calib_seed_p6,
     output logic        [ BLOCK_COLS-1:0][ JET_RAW_W-1:0]                  pile_calib_et_p6,
     output logic        [ BLOCK_COLS-1:0][JET_CODE_W-1:0]                  pile_calib_code_p6,
-    output logic        [ BLOCK_COLS-1:0][           3:0]                  pile_calib_eta_p6,
-    output logic        [ BLOCK_COLS-1:0][           3:0]                  pile_calib_phi_p6
+    output logic        [ BLOCK_COLS-1:0][CORE_ETA_W-1:0]                  pile_calib_eta_p6,
+    output logic        [ BLOCK_COLS-1:0][CORE_PHI_W-1:0]                  pile_calib_phi_p6
 );
 
   localparam int QUAD_SUM_W = JET_STRIP_W + 2;
@@ -183,7 +183,7 @@ module dct_jet_pileup
   typedef struct packed {
     logic seed;
     logic row;
-    logic [1:0] offset;
+    logic [JET_BLOCK_OFFSET_W-1:0] offset;
     raw_t raw;
     logic [PAIR_SUM_W-1:0] north_south;
     logic [PAIR_SUM_W-1:0] east_west;
@@ -212,7 +212,7 @@ module dct_jet_pileup
           if (seed_pile_seed_p2[row][4*block+offset]) begin
             block_p2[block].seed = 1'b1;
             block_p2[block].row = row[0];
-            block_p2[block].offset = offset[1:0];
+            block_p2[block].offset = JET_BLOCK_OFFSET_W'(offset);
           end
           raw |= {JET_RAW_W{seed_pile_seed_p2[row][4*block+offset]}} &
               pile_all_raw_p2[row][4*block+offset];
@@ -244,7 +244,7 @@ module dct_jet_pileup
   typedef struct packed {
     logic seed;
     logic row;
-    logic [1:0] offset;
+    logic [JET_BLOCK_OFFSET_W-1:0] offset;
     raw_t raw;
     logic [PU_W-1:0] pileup_sum;
   } block_pu_t;
@@ -278,7 +278,7 @@ module dct_jet_pileup
   typedef struct packed {
     logic seed;
     logic row;
-    logic [1:0] offset;
+    logic [JET_BLOCK_OFFSET_W-1:0] offset;
     raw_t raw;
     logic [PILEUP_W-1:0] pileup;
   } block_scaled_t;
@@ -321,8 +321,10 @@ module dct_jet_pileup
         pile_calib_et_p6[block] <= et;
         pile_calib_code_p6[block] <= (et >> JET_CODE_SHIFT) > JET_RAW_W'(2 ** JET_CODE_W - 1) ?
             '1 : et[JET_CODE_SHIFT+:JET_CODE_W];
-        pile_calib_eta_p6[block] <= 4'(4 * block) + 4'(pile_pile_block_p5[block].offset);
-        pile_calib_phi_p6[block] <= 4'(2 * int'(stage_pair[5]) + int'(pile_pile_block_p5[block].row));
+        pile_calib_eta_p6[block] <= CORE_ETA_W'(JET_BLOCK * block) +
+            CORE_ETA_W'(pile_pile_block_p5[block].offset);
+        pile_calib_phi_p6[block] <=
+            CORE_PHI_W'(2 * int'(stage_pair[5]) + int'(pile_pile_block_p5[block].row));
       end
     end
   end

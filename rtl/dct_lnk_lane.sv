@@ -48,11 +48,11 @@ module dct_lnk_lane
 );
 
   localparam int POSITIONS = DESKEW_MAX + 1;
-  localparam int CRC_W = 16;
+  localparam int CRC_W = dct_crc_pkg::CRC16_W;
   localparam int CRC_IN_W = CRC_W + LANE_WORD_W;
   localparam int PAYLOAD_WORDS = (PAYLOAD_W + LANE_WORD_W - 1) / LANE_WORD_W;
   localparam logic [LANE_ID_W-1:0] LANE_ID_VALUE = LANE_ID_W'(LANE_ID);
-  localparam logic [8:0] BC0_HEADER = {SYNC_MARKER, 1'b1};
+  localparam logic [SYNC_MARKER_W:0] BC0_HEADER = {SYNC_MARKER, 1'b1};
 
   // Word 0 fields
   localparam int MARKER_LSB = 56;

@@ -68,7 +68,7 @@ module dct_out
   } record_t;
 
   typedef struct packed {
-    logic [7:0] marker;
+    logic [SYNC_MARKER_W-1:0] marker;
     logic bc0;
     logic [2:0] zero_high;
     logic [BCN_W-1:0] bcn;
@@ -274,7 +274,7 @@ module dct_out
   logic                                                     out_out_busy;
   logic [   WORD_W-1:0]                                     out_out_word;
   logic [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_WORD_W-1:0] out_out_payload;
-  logic [OUT_LANES-1:0][             15:0]                  out_out_crc;
+  logic [OUT_LANES-1:0][      CRC16_W-1:0]                  out_out_crc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +295,7 @@ module dct_out
 
   // Next word on each lane and the CRC after it
   logic [OUT_LANES-1:0][LANE_WORD_W-1:0] word_next;
-  logic [OUT_LANES-1:0][           15:0] crc_next;
+  logic [OUT_LANES-1:0][    CRC16_W-1:0] crc_next;
 
   always_comb begin
     for (int lane = 0; lane < OUT_LANES; lane++) begin

@@ -56,8 +56,8 @@ module dct_srt
     logic valid;
     logic [JET_ET_W-1:0] et;
     logic [JET_SLOT_W-1:0] slot_rank;
-    logic [3:0] phi;
-    logic [3:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
   } jet_entry_t;
 
   typedef struct packed {
@@ -66,8 +66,8 @@ module dct_srt
     logic [EG_RANK_W-1:0] slot_rank;
     logic fg;
     logic iso;
-    logic [3:0] phi;
-    logic [3:0] eta;
+    logic [CORE_PHI_W-1:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
   } eg_entry_t;
 
   typedef struct packed {

@@ -13,19 +13,19 @@ module dct_sum
     localparam int TPC       = GRID * GRID / 8,
     localparam int JET_SLOTS = CORE * CORE / 16
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  dct_tower_t  [      TPC-1:0] cal_all_row,
-    input  logic                        cal_all_row_valid,
-    input  logic        [          2:0] cal_all_row_index,
-    input  dct_xing_t                   cal_all_xing,
-    input  dct_jet_t    [JET_SLOTS-1:0] jet_all_jets,
-    input  logic                        jet_all_valid,
-    input  dct_xing_t                   jet_all_xing,
-    input  dct_params_t [          1:0] cfg_all_params,
-    output dct_sums_t                   sum_out_sums,
-    output logic                        sum_out_valid,
-    output dct_xing_t                   sum_out_xing
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  dct_tower_t  [        TPC-1:0] cal_all_row,
+    input  logic                          cal_all_row_valid,
+    input  logic        [ROW_GROUP_W-1:0] cal_all_row_index,
+    input  dct_xing_t                     cal_all_xing,
+    input  dct_jet_t    [  JET_SLOTS-1:0] jet_all_jets,
+    input  logic                          jet_all_valid,
+    input  dct_xing_t                     jet_all_xing,
+    input  dct_params_t [            1:0] cfg_all_params,
+    output dct_sums_t                     sum_out_sums,
+    output logic                          sum_out_valid,
+    output dct_xing_t                     sum_out_xing
 );
 
   localparam int ROWS_PER_GROUP = GRID / 8;
@@ -40,7 +40,6 @@ module dct_sum
   localparam int RESULT_SLOTS = 4;
   localparam int SLOT_W = $clog2(RESULT_SLOTS);
   localparam int HALF_RING = PHI_RING_ROWS / 2;
-  localparam logic [2:0] LastGroup = 3'd7;
 
   typedef logic [PHI_OFFSET_W-1:0] ring_row_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -49,7 +48,8 @@ module dct_sum
 
   // Ring row g = (PHI_OFFSET + r) mod 80, moved on by half a turn. The tables are then
   // read as -cos and -sin, which the missing energy vector needs, with no negation.
-  function automatic ring_row_t opposite_ring_row(input ring_row_t offset, input logic [3:0] row);
+  function automatic ring_row_t opposite_ring_row(input ring_row_t offset,
+                                                  input logic [CORE_PHI_W-1:0] row);
     logic [PHI_OFFSET_W:0] sum;
     ring_row_t ring_row;
     sum = {1'b0, offset} + (PHI_OFFSET_W + 1)'(row);
@@ -102,7 +102,7 @@ module dct_sum
 
   // Stage 1: threshold and partial row sums
   logic                                                  sum_met_valid_s1;
-  logic      [               2:0]                        sum_met_index_s1;
+  logic      [   ROW_GROUP_W-1:0]                        sum_met_index_s1;
   row_tag_t                                              sum_met_tag_s1;
   logic      [ROWS_PER_GROUP-1:0]                        sum_met_core_s1;
   ring_row_t [ROWS_PER_GROUP-1:0]                        sum_met_ring_s1;
@@ -115,9 +115,9 @@ module dct_sum
   always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
       logic [GRID_ROW_W-1:0] grid_row;
-      logic [3:0] core_row;
+      logic [CORE_PHI_W-1:0] core_row;
       grid_row = GRID_ROW_W'(ROWS_PER_GROUP) * GRID_ROW_W'(cal_all_row_index) + GRID_ROW_W'(row);
-      core_row = 4'(grid_row - GRID_ROW_W'(HALO));
+      core_row = CORE_PHI_W'(grid_row - GRID_ROW_W'(HALO));
       row_core[row] = (grid_row >= GRID_ROW_W'(HALO)) && (grid_row < GRID_ROW_W'(HALO + CORE));
       row_ring[row] = opposite_ring_row(row_offset, core_row);
       for (int part = 0; part < PARTS; part++) begin
@@ -154,7 +154,7 @@ module dct_sum
 
   // Stage 2: row sums and table lookup
   logic                                         sum_met_valid_s2;
-  logic     [               2:0]                sum_met_index_s2;
+  logic     [   ROW_GROUP_W-1:0]                sum_met_index_s2;
   row_tag_t                                     sum_met_tag_s2;
   logic     [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] sum_met_row_s2;
   trig_t    [ROWS_PER_GROUP-1:0]                sum_met_cos_s2;
@@ -198,7 +198,7 @@ module dct_sum
 
   // Stage 3: row products
   logic                                         sum_met_valid_s3;
-  logic     [               2:0]                sum_met_index_s3;
+  logic     [   ROW_GROUP_W-1:0]                sum_met_index_s3;
   row_tag_t                                     sum_met_tag_s3;
   logic     [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] sum_met_row_s3;
   product_t [ROWS_PER_GROUP-1:0]                sum_met_x_s3;
@@ -233,16 +233,16 @@ module dct_sum
   end
 
   // Stage 4: group sums
-  logic                 sum_met_valid_s4;
-  logic     [      2:0] sum_met_index_s4;
-  row_tag_t             sum_met_tag_s4;
-  logic     [SUM_W-1:0] sum_met_et_s4;
-  vector_t              sum_met_x_s4;
-  vector_t              sum_met_y_s4;
+  logic                       sum_met_valid_s4;
+  logic     [ROW_GROUP_W-1:0] sum_met_index_s4;
+  row_tag_t                   sum_met_tag_s4;
+  logic     [      SUM_W-1:0] sum_met_et_s4;
+  vector_t                    sum_met_x_s4;
+  vector_t                    sum_met_y_s4;
 
-  logic     [SUM_W-1:0] group_et;
-  vector_t              group_x;
-  vector_t              group_y;
+  logic     [      SUM_W-1:0] group_et;
+  vector_t                    group_x;
+  vector_t                    group_y;
 
   always_comb begin
     group_et = '0;
@@ -287,7 +287,7 @@ module dct_sum
     if (!rst_n) begin
       sum_cordic_valid_s5 <= 1'b0;
     end else if (sum_met_valid_s4 || sum_cordic_valid_s5) begin
-      sum_cordic_valid_s5 <= sum_met_valid_s4 && (sum_met_index_s4 == LastGroup);
+      sum_cordic_valid_s5 <= sum_met_valid_s4 && (sum_met_index_s4 == LAST_ROW_GROUP);
     end
   end
 

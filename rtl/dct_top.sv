@@ -35,8 +35,8 @@ module dct_top
     input logic penable,
     input logic pwrite,
     input logic [APB_DATA_W-1:0] pwdata,
-    input logic [3:0] pstrb,
-    input logic [2:0] pprot,
+    input logic [APB_STRB_W-1:0] pstrb,
+    input logic [APB_PROT_W-1:0] pprot,
     output logic pready,
     output logic [APB_DATA_W-1:0] prdata,
     output logic pslverr,
@@ -81,7 +81,7 @@ module dct_top
   // Calibrated rows
   dct_tower_t [TPC-1:0] cal_all_row;
   logic cal_all_row_valid;
-  logic [2:0] cal_all_row_index;
+  logic [ROW_GROUP_W-1:0] cal_all_row_index;
   dct_xing_t cal_all_xing;
 
   // Table ports

@@ -8,42 +8,42 @@ module dct_jet_chk
     localparam int PAIR_W     = $clog2(PAIRS),
     localparam int BLOCK_COLS = CORE / 4
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic           [  PHASE_W-1:0]           lnk_all_phase,
-    input logic                                     cal_all_row_valid,
-    input logic           [          2:0]           cal_all_row_index,
-    input logic                                     cal_all_bank,
-    input dct_tbl_rd_t    [          1:0]           jet_mem_rd,
-    input dct_tbl_rdata_t [          1:0]           mem_jet_rdata,
-    input dct_jet_t       [JET_SLOTS-1:0]           jet_all_jets,
-    input logic                                     jet_all_valid,
-    input dct_xing_t                                jet_all_xing,
-    input dct_xing_t                                cal_all_xing,
-    input logic                                     xing_capture,
-    input logic                                     xing_advance,
-    input logic                                     calib_slot_last_pair,
-    input logic                                     calib_valid_hold,
-    input logic                                     strip_all_valid_p0,
-    input logic           [   PAIR_W-1:0]           strip_all_pair_p0,
-    input logic           [          1:0][CORE-1:0] seed_pile_seed_p2
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic           [    PHASE_W-1:0]           lnk_all_phase,
+    input logic                                       cal_all_row_valid,
+    input logic           [ROW_GROUP_W-1:0]           cal_all_row_index,
+    input logic                                       cal_all_bank,
+    input dct_tbl_rd_t    [            1:0]           jet_mem_rd,
+    input dct_tbl_rdata_t [            1:0]           mem_jet_rdata,
+    input dct_jet_t       [  JET_SLOTS-1:0]           jet_all_jets,
+    input logic                                       jet_all_valid,
+    input dct_xing_t                                  jet_all_xing,
+    input dct_xing_t                                  cal_all_xing,
+    input logic                                       xing_capture,
+    input logic                                       xing_advance,
+    input logic                                       calib_slot_last_pair,
+    input logic                                       calib_valid_hold,
+    input logic                                       strip_all_valid_p0,
+    input logic           [     PAIR_W-1:0]           strip_all_pair_p0,
+    input logic           [            1:0][CORE-1:0] seed_pile_seed_p2
 );
 
   // Row stream cadence
   a_row_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_all_row_valid && cal_all_row_index != 3'd7 |=>
+      cal_all_row_valid && cal_all_row_index != LAST_ROW_GROUP |=>
       cal_all_row_valid && cal_all_row_index == $past(
       cal_all_row_index
-  ) + 3'd1);
+  ) + ROW_GROUP_W'(1));
 
   a_row_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_all_row_valid && cal_all_row_index == 3'd7 |=> !cal_all_row_valid);
+      cal_all_row_valid && cal_all_row_index == LAST_ROW_GROUP |=> !cal_all_row_valid);
 
   a_row_tag_constant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_all_row_valid && cal_all_row_index != 3'd0 && $past(
+      cal_all_row_valid && cal_all_row_index != ROW_GROUP_W'(0) && $past(
       cal_all_row_valid
   ) |-> cal_all_bank == $past(
       cal_all_bank
@@ -149,7 +149,8 @@ module dct_jet_chk
     a_jet_in_block :
     assert property (@(posedge clk) disable iff (!rst_n)
         jet_all_valid && jet_all_jets[slot].valid |->
-        int'(jet_all_jets[slot].phi[3:2]) * (CORE / 4) + int'(jet_all_jets[slot].eta[3:2]) == slot);
+        int'(jet_all_jets[slot].phi[CORE_PHI_W-1:2]) * (CORE / 4) +
+        int'(jet_all_jets[slot].eta[CORE_ETA_W-1:2]) == slot);
   end
 
   // Sideband hand-off. A crossing is walked only when its row stream began with group 0,
@@ -159,14 +160,15 @@ module dct_jet_chk
   logic chk_rows_whole;
   logic chk_xing_pending;
 
-  assign chk_rows_whole = cal_all_row_valid && cal_all_row_index == 3'd7 && chk_rows_started;
+  assign chk_rows_whole = cal_all_row_valid && cal_all_row_index == LAST_ROW_GROUP &&
+      chk_rows_started;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_rows_started <= 1'b0;
     end else if (cal_all_row_valid) begin
-      chk_rows_started <= cal_all_row_index == 3'd0 ||
-          (chk_rows_started && cal_all_row_index != 3'd7);
+      chk_rows_started <= cal_all_row_index == ROW_GROUP_W'(0) ||
+          (chk_rows_started && cal_all_row_index != LAST_ROW_GROUP);
     end
   end
 

@@ -67,14 +67,14 @@ module dct_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) sum_out_valid |-> !sum_take);
 
   // Frame shape: nine words on both lanes, zero data while not valid
-  logic [3:0] chk_word;
-  logic [OUT_LANES-1:0][15:0] chk_crc;
+  logic [PHASE_W-1:0] chk_word;
+  logic [OUT_LANES-1:0][CRC16_W-1:0] chk_crc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_word <= '0;
     end else if (out_valid[0]) begin
-      chk_word <= (chk_word == 4'd8) ? 4'd0 : chk_word + 4'd1;
+      chk_word <= (chk_word == PHASE_W'(8)) ? PHASE_W'(0) : chk_word + PHASE_W'(1);
     end
   end
 
@@ -82,7 +82,7 @@ module dct_out_chk
     for (int lane = 0; lane < OUT_LANES; lane++) begin
       if (out_valid[lane]) begin
         chk_crc[lane] <=
-            crc16_word((chk_word == 4'd0) ? CRC16_INIT : chk_crc[lane], out_data[lane]);
+            crc16_word((chk_word == PHASE_W'(0)) ? CRC16_INIT : chk_crc[lane], out_data[lane]);
       end
     end
   end
@@ -93,21 +93,21 @@ module dct_out_chk
   a_frame_whole :
   assert property (@(posedge clk) disable iff (!rst_n) !out_valid[0] && $past(
       out_valid[0]
-  ) |-> chk_word == 4'd0);
+  ) |-> chk_word == PHASE_W'(0));
 
   a_same_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[0] && chk_word == 4'd0 |-> out_data[0] == out_data[1]);
+      out_valid[0] && chk_word == PHASE_W'(0) |-> out_data[0] == out_data[1]);
 
   a_header_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[0] && chk_word == 4'd0 |-> out_data[0][63:56] == SYNC_MARKER &&
+      out_valid[0] && chk_word == PHASE_W'(0) |-> out_data[0][63:56] == SYNC_MARKER &&
       out_data[0][55] == (out_data[0][51:40] == '0) && out_data[0][54:52] == '0 &&
       out_data[0][7:6] == '0 && out_data[0][5] == EGM_EN);
 
   a_spare_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[0] && chk_word == 4'd7 |-> out_data == '0);
+      out_valid[0] && chk_word == PHASE_W'(7) |-> out_data == '0);
 
   for (genvar lane = 0; lane < OUT_LANES; lane++) begin : g_lane
     a_zero_idle :
@@ -115,13 +115,13 @@ module dct_out_chk
 
     a_crc_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid[lane] && chk_word == 4'd8 |->
+        out_valid[lane] && chk_word == PHASE_W'(8) |->
         out_data[lane] == {48'h0, chk_crc[lane]});
   end
 
   a_lane1_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[1] && chk_word == 4'd6 |-> out_data[1][63:4] == '0);
+      out_valid[1] && chk_word == PHASE_W'(6) |-> out_data[1][63:4] == '0);
 
   // Crossing records in flight
   logic [3:0] chk_records;
@@ -142,7 +142,7 @@ module dct_out_chk
 
   a_load_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_load |-> !out_valid[0] || chk_word == 4'd8);
+      frame_load |-> !out_valid[0] || chk_word == PHASE_W'(8));
 
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)

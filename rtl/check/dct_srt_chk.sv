@@ -23,21 +23,23 @@ module dct_srt_chk
     input dct_xing_t                    srt_out_xing
 );
 
-  localparam int JET_KEY_W = 1 + JET_ET_W + 8;
-  localparam int EG_KEY_W = 1 + EG_ET_W + 8;
+  localparam int SLOT_KEY_W = 8;
+  localparam int JET_KEY_W = 1 + JET_ET_W + SLOT_KEY_W;
+  localparam int EG_KEY_W = 1 + EG_ET_W + SLOT_KEY_W;
 
   // Rank keys: valid, ET, then the lower slot first
   function automatic logic [JET_KEY_W-1:0] jet_key(input dct_jet_t jet);
     int slot;
     slot = (int'(jet.phi) / 4) * (CORE / 4) + int'(jet.eta) / 4;
-    return {jet.valid, jet.et, 8'(255 - slot)};
+    return {jet.valid, jet.et, SLOT_KEY_W'(2 ** SLOT_KEY_W - 1 - slot)};
   endfunction
 
   function automatic logic [EG_KEY_W-1:0] eg_key(input logic valid, input logic [EG_ET_W-1:0] et,
-                                                 input logic [3:0] phi, input logic [3:0] eta);
+                                                 input logic [CORE_PHI_W-1:0] phi,
+                                                 input logic [CORE_ETA_W-1:0] eta);
     int slot;
     slot = (int'(phi) / 2) * (CORE / 2) + int'(eta) / 2;
-    return {valid, et, 8'(255 - slot)};
+    return {valid, et, SLOT_KEY_W'(2 ** SLOT_KEY_W - 1 - slot)};
   endfunction
 
   // Jet sideband SRT_LATENCY cycles back

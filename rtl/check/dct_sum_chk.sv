@@ -6,36 +6,36 @@ module dct_sum_chk
     localparam int JET_SLOTS   = CORE * CORE / 16,
     localparam int SUM_LATENCY = 15
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      cal_all_row_valid,
-    input logic      [          2:0] cal_all_row_index,
-    input dct_xing_t                 cal_all_xing,
-    input dct_jet_t  [JET_SLOTS-1:0] jet_all_jets,
-    input logic                      jet_all_valid,
-    input dct_xing_t                 jet_all_xing,
-    input dct_sums_t                 sum_out_sums,
-    input logic                      sum_out_valid,
-    input dct_xing_t                 sum_out_xing,
-    input logic                      met_found
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        cal_all_row_valid,
+    input logic      [ROW_GROUP_W-1:0] cal_all_row_index,
+    input dct_xing_t                   cal_all_xing,
+    input dct_jet_t  [  JET_SLOTS-1:0] jet_all_jets,
+    input logic                        jet_all_valid,
+    input dct_xing_t                   jet_all_xing,
+    input dct_sums_t                   sum_out_sums,
+    input logic                        sum_out_valid,
+    input dct_xing_t                   sum_out_xing,
+    input logic                        met_found
 );
 
   // Row stream cadence
   a_row_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_all_row_valid && cal_all_row_index != 3'd7 |=>
+      cal_all_row_valid && cal_all_row_index != LAST_ROW_GROUP |=>
       cal_all_row_valid && cal_all_row_index == $past(
       cal_all_row_index
-  ) + 3'd1);
+  ) + ROW_GROUP_W'(1));
 
   a_row_first :
   assert property (@(posedge clk) disable iff (!rst_n) cal_all_row_valid && !$past(
       cal_all_row_valid
-  ) |-> cal_all_row_index == 3'd0);
+  ) |-> cal_all_row_index == ROW_GROUP_W'(0));
 
   a_row_xing_constant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cal_all_row_valid && cal_all_row_index != 3'd0 |->
+      cal_all_row_valid && cal_all_row_index != ROW_GROUP_W'(0) |->
       cal_all_xing.bcn == $past(
       cal_all_xing.bcn
   ) && cal_all_xing.bank == $past(
