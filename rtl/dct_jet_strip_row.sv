@@ -29,7 +29,9 @@ module dct_jet_strip_row
 );
 
   localparam int QUADS = GRID - 3;
+  localparam int TOWER_PAIR_W = TOWER_ET_W + 1;
   localparam int QUAD_W = TOWER_ET_W + 2;
+  localparam int QUAD_PAIR_W = QUAD_W + 1;
 
   typedef logic [TOWER_ET_W-1:0] tower_et_t;
   typedef logic [QUAD_W-1:0] quad_sum_t;
@@ -67,9 +69,7 @@ module dct_jet_strip_row
         row_total_r0[row][eta] = cal_all_row[row*GRID+eta].total;
       end
       for (int eta = 0; eta < QUADS; eta++) begin
-        row_quad_sum_r0[row][eta] = QUAD_W'(row_total_r0[row][eta]) +
-            QUAD_W'(row_total_r0[row][eta+1]) + QUAD_W'(row_total_r0[row][eta+2]) +
-            QUAD_W'(row_total_r0[row][eta+3]);
+        row_quad_sum_r0[row][eta] = quad_sum(row_total_r0[row][eta+:4]);
         row_quad_max_r0[row][eta] = max_of_four(
           row_total_r0[row][eta],
           row_total_r0[row][eta+1],
@@ -104,9 +104,11 @@ module dct_jet_strip_row
   always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
       for (int eta = 0; eta < CORE; eta++) begin
-        row_line_sum_r1[row][eta] = JET_STRIP_W'(row_row_quad_sum_r1[row][eta]) +
-            JET_STRIP_W'(row_row_quad_sum_r1[row][eta+4]) +
-            JET_STRIP_W'(row_row_total_r1[row][eta+8]);
+        row_line_sum_r1[row][eta] = strip_sum(
+          row_row_quad_sum_r1[row][eta],
+          row_row_quad_sum_r1[row][eta+4],
+          row_row_total_r1[row][eta+8]
+        );
         row_line_max_r1[row][eta] = max_of_three(
           row_row_quad_max_r1[row][eta],
           row_row_quad_max_r1[row][eta+4],
@@ -156,6 +158,26 @@ module dct_jet_strip_row
       strip_all_pair_p0  <= strip_all_pair_p0 + 1'b1;
     end
   end
+
+  // Strip sums
+  // Every partial sum is kept at its natural width. With wider partials, yosys
+  // wreduce trims them in an order set by cell names, and alumacc then splits
+  // a tree into separate adders wherever a trimmed partial still reaches the
+  // next add zero-extended.
+  function automatic quad_sum_t quad_sum(input tower_et_t [3:0] totals);
+    logic [TOWER_PAIR_W-1:0] low_pair;
+    logic [TOWER_PAIR_W-1:0] high_pair;
+    low_pair  = TOWER_PAIR_W'(totals[0]) + TOWER_PAIR_W'(totals[1]);
+    high_pair = TOWER_PAIR_W'(totals[2]) + TOWER_PAIR_W'(totals[3]);
+    return QUAD_W'(low_pair) + QUAD_W'(high_pair);
+  endfunction
+
+  function automatic logic [JET_STRIP_W-1:0] strip_sum(
+      input quad_sum_t low_quad, input quad_sum_t high_quad, input tower_et_t last);
+    logic [QUAD_PAIR_W-1:0] quad_pair;
+    quad_pair = QUAD_PAIR_W'(low_quad) + QUAD_PAIR_W'(high_quad);
+    return JET_STRIP_W'(quad_pair) + JET_STRIP_W'(last);
+  endfunction
 
   function automatic tower_et_t max_of_three(input tower_et_t a, input tower_et_t b,
                                              input tower_et_t c);
