@@ -31,11 +31,6 @@ module dct_egm_cand
 );
 
   localparam int T25_W = TOWER_ET_W + 5;
-  localparam int V3_PAIR_W = V3_W + 1;
-  localparam int T3_PAIR_W = T3_W + 1;
-  localparam int T3X3_W = T3_W + 2;
-  localparam int T5_PAIR_W = T5_W + 1;
-  localparam int T5_QUAD_W = T5_W + 2;
   localparam int RATIO_PRODUCT_W = EG_ET_W + RATIO_W;
 
   // Window sums of one seed
@@ -102,33 +97,18 @@ module dct_egm_cand
                                              input dct_egm_column_t [2:0] columns, input logic seed,
                                              input logic fg);
     window_sum_t result;
-    logic [V3_PAIR_W-1:0] ecal_pair;
-    logic [V3_PAIR_W-1:0] hcal_pair;
-    logic [T3_PAIR_W-1:0] total3_pair;
-    logic [T3X3_W-1:0] total3x3;
-    logic [T5_PAIR_W-1:0] total5_low_pair;
-    logic [T5_PAIR_W-1:0] total5_high_pair;
-    logic [T5_QUAD_W-1:0] total5_quad;
     logic [T25_W-1:0] total5x5;
+    logic [T25_W-1:0] total3x3;
     result.seed = seed;
     result.fg = fg;
-
-    // Every partial sum is kept at its natural width. With wider partials,
-    // yosys wreduce trims them in an order set by cell names, and alumacc then
-    // splits a tree into separate adders wherever a trimmed partial still
-    // reaches the next add zero-extended.
-    ecal_pair = V3_PAIR_W'(columns[0].ecal3) + V3_PAIR_W'(columns[1].ecal3);
-    result.ecal3x3 = EG_ET_W'(ecal_pair) + EG_ET_W'(columns[2].ecal3);
-    hcal_pair = V3_PAIR_W'(columns[0].hcal3) + V3_PAIR_W'(columns[1].hcal3);
-    result.hcal3x3 = EG_ET_W'(hcal_pair) + EG_ET_W'(columns[2].hcal3);
-    total3_pair = T3_PAIR_W'(columns[0].total3) + T3_PAIR_W'(columns[1].total3);
-    total3x3 = T3X3_W'(total3_pair) + T3X3_W'(columns[2].total3);
-    total5_low_pair = T5_PAIR_W'(total5[0]) + T5_PAIR_W'(total5[1]);
-    total5_high_pair = T5_PAIR_W'(total5[2]) + T5_PAIR_W'(total5[3]);
-    total5_quad = T5_QUAD_W'(total5_low_pair) + T5_QUAD_W'(total5_high_pair);
-    total5x5 = total5_quad + T25_W'(total5[4]);
-
-    result.ring = EG_RING_W'(total5x5 - T25_W'(total3x3));
+    result.ecal3x3 = EG_ET_W'(columns[0].ecal3) + EG_ET_W'(columns[1].ecal3) +
+        EG_ET_W'(columns[2].ecal3);
+    result.hcal3x3 = EG_ET_W'(columns[0].hcal3) + EG_ET_W'(columns[1].hcal3) +
+        EG_ET_W'(columns[2].hcal3);
+    total3x3 = T25_W'(columns[0].total3) + T25_W'(columns[1].total3) + T25_W'(columns[2].total3);
+    total5x5 = T25_W'(total5[0]) + T25_W'(total5[1]) + T25_W'(total5[2]) + T25_W'(total5[3]) +
+        T25_W'(total5[4]);
+    result.ring = EG_RING_W'(total5x5 - total3x3);
     return result;
   endfunction
 
