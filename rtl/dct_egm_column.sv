@@ -38,10 +38,6 @@ module dct_egm_column
     output logic column_cand_tag_s1
 );
 
-  localparam int LAYER_PAIR_W = LAYER_ET_W + 1;
-  localparam int TOWER_PAIR_W = TOWER_ET_W + 1;
-  localparam int TOWER_QUAD_W = TOWER_ET_W + 2;
-
   logic [WINDOW_ROWS-1:0][TOTAL_COLS-1:0][TOWER_ET_W-1:0] total_s0;
   dct_egm_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] layers_s0;
   dct_egm_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] flags_s0;
@@ -80,24 +76,17 @@ module dct_egm_column
     if (egm_column_active_s0) begin
       for (int row = 0; row < ROWS_PER_STEP; row++) begin
         for (int col = 0; col < TOTAL_COLS; col++) begin
-          total5_s1[row][col] <= total_sum5(
-              total_s0[row][col],
-              total_s0[row+1][col],
-              total_s0[row+2][col],
-              total_s0[row+3][col],
-              total_s0[row+4][col]
-          );
+          total5_s1[row][col] <= T5_W'(total_s0[row][col]) + T5_W'(total_s0[row+1][col]) +
+              T5_W'(total_s0[row+2][col]) + T5_W'(total_s0[row+3][col]) +
+              T5_W'(total_s0[row+4][col]);
         end
         for (int col = 0; col < LAYER_COLS; col++) begin
-          column_s1[row][col].ecal3 <= layer_sum3(
-              layers_s0[row][col].ecal, layers_s0[row+1][col].ecal, layers_s0[row+2][col].ecal
-          );
-          column_s1[row][col].hcal3 <= layer_sum3(
-              layers_s0[row][col].hcal, layers_s0[row+1][col].hcal, layers_s0[row+2][col].hcal
-          );
-          column_s1[row][col].total3 <= total_sum3(
-              total_s0[row+1][col+1], total_s0[row+2][col+1], total_s0[row+3][col+1]
-          );
+          column_s1[row][col].ecal3 <= V3_W'(layers_s0[row][col].ecal) +
+              V3_W'(layers_s0[row+1][col].ecal) + V3_W'(layers_s0[row+2][col].ecal);
+          column_s1[row][col].hcal3 <= V3_W'(layers_s0[row][col].hcal) +
+              V3_W'(layers_s0[row+1][col].hcal) + V3_W'(layers_s0[row+2][col].hcal);
+          column_s1[row][col].total3 <= T3_W'(total_s0[row+1][col+1]) +
+              T3_W'(total_s0[row+2][col+1]) + T3_W'(total_s0[row+3][col+1]);
         end
         for (int core_eta = 0; core_eta < CORE; core_eta++) begin
           seed_s1[row][core_eta] <= seed_test(
@@ -112,40 +101,6 @@ module dct_egm_column
       end
     end
   end
-
-  // Column sums
-  // Every partial sum is kept at its natural width. With wider partials, yosys
-  // wreduce trims them in an order set by cell names, and alumacc then splits
-  // a tree into separate adders wherever a trimmed partial still reaches the
-  // next add zero-extended.
-  function automatic logic [V3_W-1:0] layer_sum3(input logic [LAYER_ET_W-1:0] first,
-                                                 input logic [LAYER_ET_W-1:0] second,
-                                                 input logic [LAYER_ET_W-1:0] third);
-    logic [LAYER_PAIR_W-1:0] pair;
-    pair = LAYER_PAIR_W'(first) + LAYER_PAIR_W'(second);
-    return V3_W'(pair) + V3_W'(third);
-  endfunction
-
-  function automatic logic [T3_W-1:0] total_sum3(input logic [TOWER_ET_W-1:0] first,
-                                                 input logic [TOWER_ET_W-1:0] second,
-                                                 input logic [TOWER_ET_W-1:0] third);
-    logic [TOWER_PAIR_W-1:0] pair;
-    pair = TOWER_PAIR_W'(first) + TOWER_PAIR_W'(second);
-    return T3_W'(pair) + T3_W'(third);
-  endfunction
-
-  function automatic logic [T5_W-1:0] total_sum5(
-      input logic [TOWER_ET_W-1:0] first, input logic [TOWER_ET_W-1:0] second,
-      input logic [TOWER_ET_W-1:0] third, input logic [TOWER_ET_W-1:0] fourth,
-      input logic [TOWER_ET_W-1:0] fifth);
-    logic [TOWER_PAIR_W-1:0] low_pair;
-    logic [TOWER_PAIR_W-1:0] high_pair;
-    logic [TOWER_QUAD_W-1:0] quad;
-    low_pair = TOWER_PAIR_W'(first) + TOWER_PAIR_W'(second);
-    high_pair = TOWER_PAIR_W'(third) + TOWER_PAIR_W'(fourth);
-    quad = TOWER_QUAD_W'(low_pair) + TOWER_QUAD_W'(high_pair);
-    return T5_W'(quad) + T5_W'(fifth);
-  endfunction
 
   // The seed beats the rows above and its right neighbour strictly, the rest or equal
   function automatic logic seed_test(input dct_egm_layers_t [2:0] below,
