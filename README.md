@@ -280,12 +280,56 @@ one thread, and each timing run about 7 minutes.
 | dct_top, lite build | 1,264,239 | 120,260 | 40 | 221,692 | 610 |
 
 dct_egm was 182,032 cells and 22,077 um2 as one module. Split into child
-modules for layout it is 236,187 cells with the same 14,658 flops. Synthesized
-flat, the split RTL gives 204,545 cells, so about 31,600 cells come from
-synthesizing the children apart. The other 22,500 come from the new RTL
-itself; the mix of cells suggests that its multi-operand adders are mapped
-differently (fewer XOR2 and MAJ, more AOI21, OAI21 and NOR2), and the cause
-was not found. dct_jet grew by 2,699 cells with its strip split.
+modules for layout it is 236,187 cells with the same 14,658 flops, and
+dct_jet grew by 2,699 cells with its strip split. Two effects of synthesis
+cause the growth. Neither changes the logic.
+
+The first is in yosys. `wreduce` narrows each add of a sum tree to its
+natural width, visiting the cells in the order of their names, and it does
+not visit the next add again after narrowing an output. Where the next add
+came first, it keeps the narrowed partial sum as a zero-extended input, and
+`alumacc` then no longer merges the two adds into one multi-operand adder. That
+part of the tree becomes a carry-propagate adder (AOI21, OAI21 and NOR2 in the
+Kogge-Stone map) in place of a carry-save stage (XOR2 and MAJ). The split
+changed the cell names and with them the outcome. It hit the flat synthesis
+of the split RTL (204,545 cells) and, at full size, part of the sums in
+`dct_egm_column` and `dct_egm_cand`, as a run of the flow's hierarchical
+steps by hand up to `alumacc` shows, while the children synthesized alone at
+`CORE=8` happened to keep every merge.
+
+The strip sums of `dct_jet_strip_row` now declare every partial sum at its
+natural width, so the narrowing has nothing left to do there. Synthesized flat
+at `CORE=8`, `dct_jet_strip` went from 62,072 to 57,323 cells (58,753 as one
+module), and the row unit alone from 19,326 to 19,440. The new sums were
+proven equal to the old ones with yosys (`equiv_make`, `equiv_simple` and
+`equiv_induct` at `CORE=8` and `CORE=16`). The same rewrite of the sums of
+`dct_egm_column` and `dct_egm_cand` was tried and not kept, because the ring
+trees of the window sums, which subtract the 3x3 sum and keep only the low
+bits, still lost merges and moved the loss elsewhere. At `CORE=8`, with both
+rewritten, dct_egm synthesized flat went from 65,795 to 60,861 cells (60,111
+as one module), but `dct_egm_cand` alone from 30,786 to 32,192, and the full
+size (`make build/synth/full/dct_egm.v`) from 236,187 to 238,243. With only
+the column sums rewritten, the flat count rose to 79,653. These counts come
+from `make pnr-synth-<name>`, with a one-line `PNR_UNITS` and no black boxes
+for the flat runs, and the e/gamma RTL is unchanged.
+
+The second is in ABC and stays. The flow's area script (`ABC_AREA=1`) has
+no delay target in its `map` step, so the `-D 2780` that yosys passes is not
+used, and ABC maps each module for its own shortest delay, recovering area
+only off that module's critical path. In the whole module the long adder
+paths left the muxes and flop enables with slack, and they were mapped small.
+A child made only of shallow logic, such as a line buffer of `dct_jet_strip`,
+is mapped almost entirely for speed. For the tower line buffer
+(`dct_jet_strip_tower`), yosys and ABC run by hand on its netlist before ABC
+give 22,684 cells with the flow's script, 17,756 with `map -D 2780` in the
+same script and 17,608 with a plain area map (`strash` and `map -a`, no
+buffering). The three line buffers run the same way in one module, with the
+row stages as a black box, give 50,273 cells, exactly the sum of their
+separate counts, so it is the deep logic of the row stages, not the number of
+modules, that makes the difference. Flat, the split `dct_jet_strip` is 57,323
+cells, and its four children alone add up to 69,713. The row-store slices of
+dct_egm are logic of the same kind and were not run this way. The RTL cannot
+give ABC a delay target, and the flow's scripts are left as they are.
 
 The area counts the macros. A unit's slack is the worst over the endpoints in
 that unit, taken in the assembled design, so the path may start in another
@@ -424,7 +468,7 @@ which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
 | | `dct_egm_column` | `dct_egm_column`, `CORE=8` | 14,666 | not laid out |
 | | `dct_egm_cand` | `dct_egm_cand`, `CORE=8` | 30,786 | not laid out |
 | | `dct_egm_glue` | `dct_egm`, `CORE=8`, the three children above as black boxes | 6,642 | not laid out |
-| dct_jet | `dct_jet_strip_row` | `dct_jet_strip_row`, `CORE=8` (row stages and pair walk of `dct_jet_strip`) | 19,326 | not laid out |
+| dct_jet | `dct_jet_strip_row` | `dct_jet_strip_row`, `CORE=8` (row stages and pair walk of `dct_jet_strip`) | 19,440 | not laid out |
 | | `dct_jet_strip_sum` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=120`, `WINDOW_ROWS=12`, `FIRST_ROW=-1` | 16,247 | not laid out |
 | | `dct_jet_strip_tower` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=176`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 22,684 | not laid out |
 | | `dct_jet_strip_max` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=88`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 11,342 | not laid out |
@@ -460,10 +504,12 @@ wiring of its four children, so it has no own-logic layout unit and stays a
 black box of `dct_jet_glue`. Its children are the row stages with the pair walk
 (`dct_jet_strip_row`) and three line buffers with their window ports, one for
 each field (`dct_jet_strip_line` for the strip sums, the tower totals and the
-running maxima). The children add up to 69,599 cells, 10,846 more than the
+running maxima). The children add up to 69,713 cells, 10,960 more than the
 module had whole, with the same 7,082 flops. The extra cells are combinational
-(mostly OAI21, NOR2 and inverters where the whole module had AO22 and AO21),
-and why synthesis maps the smaller units this way was not looked into.
+(mostly OAI21, NOR2 and inverters where the whole module had AO22 and AO21).
+The line buffers hold only flops, their enables and the window muxes, and ABC
+maps such shallow logic for speed when it is synthesized on its own (see
+Measured results).
 
 #### Die size and pin room
 
@@ -572,7 +618,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
 | `make pnr` has laid out 9 of its 33 layout units, and the other 24 have no layout | every unit is under 40,000 cells after synthesis, and each of the 9 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed. Three more (`dct_cal_glue`, the first unit with a die sized by its ports, `dct_jet_strip_max` and `dct_jet_calib`) were in detailed routing when the round ended, and the rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two threads of a shared machine, and 14 units have 15,000 to 39,000 cells. This is the third round of layouts, and the miss stays listed with these figures |
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
-| dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | its split into child modules for layout keeps the children apart in the hierarchical synthesis (about 31,600 cells) and maps the split RTL's adders differently (about 22,500 cells, cause not found); the flops are the same 14,658. The four children of `dct_jet_strip` add up to 10,846 more cells at `CORE=8` than the module whole, for the same 7,082 flops |
+| dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | the flops are the same 14,658. The flow's ABC script has no delay target, so each child is mapped for its own shortest delay and the shallow ones (row-store slices, line buffers) mostly for speed; this stays with the split. Part of the sum trees of `dct_egm_column` and `dct_egm_cand` also lose their multi-operand adder at full size through the order in which yosys `wreduce` visits cells; a rewrite with partial sums at their natural widths fixed this for the jet strip sums but not for the e/gamma ring trees, so the e/gamma RTL is unchanged. The four children of `dct_jet_strip` add up to 10,960 more cells at `CORE=8` than the module whole, for the same 7,082 flops (see Measured results) |
 | The worst full-size path crosses three units in one cycle, and `make pnr` times it only in pieces | it runs from the phase register in dct_lnk through the CAL read request of dct_cal and the write enable of the maintenance engine to a CAL slice of dct_mem (+610 ps before placement, two unbuffered nets with fanout 92 and 58 in it); each unit layout sees only its own part against an 834 ps port delay. A register on the CAL read request or on the engine's busy input would cut it |
 | The units whose die is sized by their port count are mostly empty and have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and `dct_cal_glue` one of 121 um. All four pass pin placement and global placement (see Die size and pin room). `dct_lnk_store` gets a 112 um die on which `place_pins` finds room, but it was not placed for lack of time. The port buffers sit along the edges, the timing-driven placement of `dct_lnk_glue` added 8,517 buffers on long nets, and the placer's own estimate puts its worst 0.5% of routing tiles at 1.75 times their capacity. Whether an 80% pin fill on M4 to M7 routes without DRC, and how long such a route takes, is not known yet |
 | `make netlist-test` takes about an hour and 7.5 GB from scratch | the whole `CORE=8` netlist (685,632 cells) is compiled and simulated in Icarus at once |
