@@ -43,7 +43,7 @@ CORE*CORE/16``.
    * - ``cal_mem_rd``
      - ``dct_tbl_rd_t``
      - phases 0 to 7: read SRAM row ``phase`` of every CAL position in bank
-       ``bank``
+       ``bank``; ``en`` and ``row`` are flops of dct_cal
    * - ``mem_cal_rdata``
      - ``dct_tbl_rdata_t [POS]``
      - ``MEM_RD_LATENCY`` cycles after the read (SRAM, bank select register and decoder, 4)
@@ -80,6 +80,9 @@ CORE*CORE/16``.
    * - ``cfg_all_params``
      - ``dct_params_t [2]``
      - both banks' parameters; a unit indexes it with its crossing's tag
+   * - ``lnk_cal_issue``
+     - ``logic``
+     - the last cycle of a phase 8 that issues a processed crossing
    * - ``lnk_cfg_issue_bc0``, ``lnk_cfg_issue_orbit``
      - ``logic``, ``logic [24]``
      - in the phase 8 that issues a crossing: the crossing is processed and
@@ -247,6 +250,16 @@ from being issued, so nothing swaps. The decision is registered, so the
 orbit compare ends in a flop and ``cfg_cal_bank`` is the pointer XOR that
 flop. The CAL bank select in dct_cal and the SRAM enables in dct_mem start
 from there.
+
+dct_cal registers its CAL read request. It forms ``en`` and ``row`` a cycle
+ahead from the phase, ``lnk_cal_xing.valid`` and ``lnk_cal_issue``, so the
+request reaches dct_mem straight from flops. Only the bank of phase 0 passes a
+select in dct_cal on its way from ``cfg_cal_bank``, because the flip is
+decided in the cycle before. Without the register, the phase counter in
+dct_lnk drove the read enable, the busy inputs of the maintenance engine, the
+engine's write enable and the write-back register of every CAL slice in one
+cycle, across three units. The checker of dct_cal asserts in every cycle that
+the registered request equals the one the live phase gives.
 
 An uncorrectable shadow row that the scrubber finds while the checksum walk
 runs does not end the commit at once. dct_cfg_swap holds it and fails the

@@ -26,6 +26,7 @@ module dct_cal
     input dct_raw_tower_t [TPC-1:0] lnk_cal_towers,
     input logic           [TPC-1:0] lnk_cal_bad,
     input dct_xing_t                lnk_cal_xing,
+    input logic                     lnk_cal_issue,
     input logic                     cfg_cal_bank,
 
     // CAL table
@@ -62,14 +63,9 @@ module dct_cal
   } tower_in_t;
 
   // Bank tag and read port
-  logic                    data_phase;
   logic                    valid_s0;
   logic      [GROUP_W-1:0] index_s0;
   dct_xing_t               xing_s0_q;
-
-  assign data_phase = lnk_all_timing.phase < PHASE_W'(DATA_PHASES);
-  assign valid_s0   = lnk_cal_xing.valid && data_phase;
-  assign index_s0   = lnk_all_timing.phase[GROUP_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,9 +77,37 @@ module dct_cal
     end
   end
 
-  assign cal_mem_rd.en   = valid_s0;
-  assign cal_mem_rd.bank = lnk_all_timing.phase == '0 ? cfg_cal_bank : xing_s0_q.bank;
-  assign cal_mem_rd.row  = TABLE_ROW_ADDR_W'(index_s0);
+  // The read request is registered from the phase of the cycle before. This is a
+  // timing cut between units: without it the link timing, this unit and the table
+  // memory's port arbitration and write-back control made one path. The bank of
+  // phase 0 still comes from dct_cfg in the cycle itself, because the swap is
+  // decided in the last cycle of the phase 8 before.
+  logic               read_en_next;
+  logic               read_en_q;
+  logic               read_first_q;
+  logic [GROUP_W-1:0] read_row_q;
+
+  assign read_en_next = lnk_cal_issue
+      || (lnk_cal_xing.valid && lnk_all_timing.phase < PHASE_W'(DATA_PHASES - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_en_q    <= 1'b0;
+      read_first_q <= 1'b0;
+      read_row_q   <= '0;
+    end else if (read_en_next || read_en_q) begin
+      read_en_q    <= read_en_next;
+      read_first_q <= lnk_cal_issue;
+      read_row_q   <= lnk_cal_issue ? '0 : GROUP_W'(lnk_all_timing.phase + 1'b1);
+    end
+  end
+
+  assign valid_s0 = read_en_q;
+  assign index_s0 = read_row_q;
+
+  assign cal_mem_rd.en = read_en_q;
+  assign cal_mem_rd.bank = read_first_q ? cfg_cal_bank : xing_s0_q.bank;
+  assign cal_mem_rd.row = TABLE_ROW_ADDR_W'(read_row_q);
 
   // Towers wait for the table data
   logic      [DELAY-1:0]              valid_pipe_q;

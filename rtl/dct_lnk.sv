@@ -32,7 +32,8 @@ module dct_lnk
     output logic           [TPC-1:0] lnk_cal_bad,
     output dct_xing_t                lnk_cal_xing,
 
-    // Crossing issued at the next phase 0, for the swap decision
+    // Crossing issued at the next phase 0, for the CAL read and the swap decision
+    output logic               lnk_cal_issue,
     output logic               lnk_cfg_issue_bc0,
     output logic [ORBIT_W-1:0] lnk_cfg_issue_orbit,
 
@@ -255,6 +256,7 @@ module dct_lnk
     end
   end
 
+  assign lnk_cal_issue = timing_lnk_issue;
   assign lnk_cfg_issue_bc0 = timing_lnk_issue && (timing_lane_bcn_s1 == '0);
   assign lnk_cfg_issue_orbit = timing_lnk_orbit_s1;
 

@@ -56,6 +56,7 @@ module dct_top
   dct_raw_tower_t [TPC-1:0] lnk_cal_towers;
   logic [TPC-1:0] lnk_cal_bad;
   dct_xing_t lnk_cal_xing;
+  logic lnk_cal_issue;
   logic lnk_cfg_issue_bc0;
   logic [ORBIT_W-1:0] lnk_cfg_issue_orbit;
   logic lnk_cfg_locked;
@@ -154,6 +155,7 @@ module dct_top
       .lnk_cal_towers(lnk_cal_towers),
       .lnk_cal_bad(lnk_cal_bad),
       .lnk_cal_xing(lnk_cal_xing),
+      .lnk_cal_issue(lnk_cal_issue),
       .lnk_cfg_issue_bc0(lnk_cfg_issue_bc0),
       .lnk_cfg_issue_orbit(lnk_cfg_issue_orbit),
       .lnk_cfg_locked(lnk_cfg_locked),
@@ -183,6 +185,7 @@ module dct_top
       .lnk_cal_towers(lnk_cal_towers),
       .lnk_cal_bad(lnk_cal_bad),
       .lnk_cal_xing(lnk_cal_xing),
+      .lnk_cal_issue(lnk_cal_issue),
       .cfg_cal_bank(cfg_cal_bank),
       .cal_mem_rd(cal_mem_rd),
       .mem_cal_rdata(mem_cal_rdata),

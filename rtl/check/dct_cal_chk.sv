@@ -44,7 +44,12 @@ module dct_cal_chk
     end
   end
 
-  // Reads only in data phases, row = phase, one bank per crossing
+  // Reads only in data phases, row = phase, one bank per crossing. The request is
+  // registered a cycle ahead, so it must still match the live phase exactly.
+  a_read_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_mem_rd.en == (lnk_cal_xing.valid && phase < PHASE_W'(DATA_PHASES)));
+
   a_read_in_data_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       cal_mem_rd.en |-> phase < PHASE_W'(DATA_PHASES) && int'(cal_mem_rd.row) == int'(phase));

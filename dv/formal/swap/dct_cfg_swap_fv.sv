@@ -48,6 +48,7 @@ module dct_cfg_swap_fv
   dct_timing_t      lnk_all_timing;
   logic             lnk_cfg_issue_bc0;
   logic [ORBIT_W-1:0] lnk_cfg_issue_orbit;
+  logic               fv_issue_now;
 
   dct_cfg_swap u_swap (
       .clk                      (clk),
@@ -108,6 +109,7 @@ module dct_cfg_swap_fv
       .lnk_cal_towers   ('0),
       .lnk_cal_bad      ('0),
       .lnk_cal_xing     (lnk_cal_xing),
+      .lnk_cal_issue    (fv_issue_now),
       .cfg_cal_bank     (swap_cal_bank),
       .cal_mem_rd       (cal_mem_rd),
       .mem_cal_rdata    ({CAL_POS{dct_tbl_rdata_t'('0)}}),
@@ -126,7 +128,6 @@ module dct_cfg_swap_fv
   // phase 8, and the phase 8 that leaves issues a crossing or not. BCN and orbit of an
   // issued crossing are free, and the issuing cycle shows them a cycle ahead.
   logic               fv_slot_start;
-  logic               fv_issue_now;
   logic [PHASE_W-1:0] fv_phase_q;
   logic               fv_running_q;
   logic [  BCN_W-1:0] fv_bcn_q;
@@ -314,6 +315,18 @@ module dct_cfg_swap_fv
       if (cal_mem_rd.en && (lnk_all_timing.phase == '0)) begin
         fv_read_bank_q <= cal_mem_rd.bank;
       end
+    end
+  end
+
+  // The read request, registered a cycle ahead in dct_cal, reads in every phase 0 to 7
+  // of a processed crossing and in no other cycle, at row = phase
+  always_comb begin
+    if (rst_n) begin
+      assert (cal_mem_rd.en == (lnk_all_timing.running &&
+          (lnk_all_timing.phase < PHASE_W'(DATA_PHASES))));
+    end
+    if (rst_n && cal_mem_rd.en) begin
+      assert (int'(cal_mem_rd.row) == int'(lnk_all_timing.phase));
     end
   end
 
