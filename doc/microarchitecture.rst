@@ -89,8 +89,8 @@ CORE*CORE/16``.
        has BCN 0, and its orbit
    * - ``cfg_cal_bank``
      - ``logic``
-     - active bank, sampled by dct_cal at phase 0; a flop of the swap
-       decision and the bank pointer, one gate apart
+     - active bank from this cycle's phase 0 on, a flop of dct_cfg_swap;
+       dct_cal reads with it and takes it as the crossing's tag at phase 0
    * - ``cfg_out_configured``
      - ``logic [2]``
      - per bank, the bank was made active by a commit
@@ -247,19 +247,19 @@ commit and rollback state that will hold at phase 0, so a commit that arms in
 that same phase 8 still swaps, and a CANCEL or an uncorrectable shadow row
 seen in it still fails the commit. A resync in that cycle keeps the crossing
 from being issued, so nothing swaps. The decision is registered, so the
-orbit compare ends in a flop and ``cfg_cal_bank`` is the pointer XOR that
-flop. The CAL bank select in dct_cal and the SRAM enables in dct_mem start
-from there.
+orbit compare ends in a flop. ``cfg_cal_bank`` is the pointer XOR that flop,
+kept in a flop of its own that is loaded with the decision.
 
-dct_cal registers its CAL read request. It forms ``en`` and ``row`` a cycle
-ahead from the phase, ``lnk_cal_xing.valid`` and ``lnk_cal_issue``, so the
-request reaches dct_mem straight from flops. Only the bank of phase 0 passes a
-select in dct_cal on its way from ``cfg_cal_bank``, because the flip is
-decided in the cycle before. Without the register, the phase counter in
-dct_lnk drove the read enable, the busy inputs of the maintenance engine, the
-engine's write enable and the write-back register of every CAL slice in one
-cycle, across three units. The checker of dct_cal asserts in every cycle that
-the registered request equals the one the live phase gives.
+The CAL read request reaches dct_mem straight from flops. dct_cal forms
+``en`` and ``row`` a cycle ahead from the phase, ``lnk_cal_xing.valid`` and
+``lnk_cal_issue``, and its ``bank`` is ``cfg_cal_bank`` without any gate.
+The bank cannot change within phases 0 to 7, so this is the crossing's tag.
+Before, the phase counter in dct_lnk drove the read enable in dct_cal, the
+busy inputs of the maintenance engine, the engine's write enable and the
+write-back register of every CAL slice in one cycle, across three units, and
+the bank pointer did the same through a gate in dct_cfg and a select in
+dct_cal. The checker of dct_cal asserts in every cycle that the registered
+request equals the one the live phase gives.
 
 An uncorrectable shadow row that the scrubber finds while the checksum walk
 runs does not end the commit at once. dct_cfg_swap holds it and fails the

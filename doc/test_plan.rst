@@ -819,13 +819,17 @@ the rules that the tests above rely on for commits and sorting:
   at an armed BC0 or a rollback's BC0, the flip to come from the decision
   registered in the phase 8 that issued the crossing, the phase 0 CAL read to
   use ``cfg_cal_bank``, the later reads of the crossing its bank, and every
-  row group to carry the bank of its own read as the crossing's tag.
+  row group to carry the bank of its own read as the crossing's tag. Because
+  dct_cal registers its read request a cycle ahead, its checker also requires
+  the request in every cycle to be exactly the one the live phase gives (a
+  read in phases 0 to 7 of a processed crossing, at row ``phase``).
 
 ``make formal-swap`` proves the same bank rules without a bound (abc pdr) on
 dct_cfg_swap and dct_cal at CORE 8, with the towers and table data tied to
 zero, free APB commands, walk results and upsets, and a crossing timing that
 follows dct_lnk_timing (phase 8 may hold, BCN and orbit of each issued
-crossing are free). The units after dct_cal take their parameters and JET
+crossing are free). It also proves the registered read request equal to the
+live phase rule. The units after dct_cal take their parameters and JET
 bank from that tag, which the proof does not include.
 
 Codec proofs

@@ -79,12 +79,11 @@ module dct_cal
 
   // The read request is registered from the phase of the cycle before. This is a
   // timing cut between units: without it the link timing, this unit and the table
-  // memory's port arbitration and write-back control made one path. The bank of
-  // phase 0 still comes from dct_cfg in the cycle itself, because the swap is
-  // decided in the last cycle of the phase 8 before.
+  // memory's port arbitration and write-back control made one path. The bank comes
+  // straight from the flop in dct_cfg for the same reason. It cannot change between
+  // phase 0 and phase 7, so every read of the crossing uses the crossing's tag.
   logic               read_en_next;
   logic               read_en_q;
-  logic               read_first_q;
   logic [GROUP_W-1:0] read_row_q;
 
   assign read_en_next = lnk_cal_issue
@@ -92,13 +91,11 @@ module dct_cal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_en_q    <= 1'b0;
-      read_first_q <= 1'b0;
-      read_row_q   <= '0;
+      read_en_q  <= 1'b0;
+      read_row_q <= '0;
     end else if (read_en_next || read_en_q) begin
-      read_en_q    <= read_en_next;
-      read_first_q <= lnk_cal_issue;
-      read_row_q   <= lnk_cal_issue ? '0 : GROUP_W'(lnk_all_timing.phase + 1'b1);
+      read_en_q  <= read_en_next;
+      read_row_q <= lnk_cal_issue ? '0 : GROUP_W'(lnk_all_timing.phase + 1'b1);
     end
   end
 
@@ -106,7 +103,7 @@ module dct_cal
   assign index_s0 = read_row_q;
 
   assign cal_mem_rd.en = read_en_q;
-  assign cal_mem_rd.bank = read_first_q ? cfg_cal_bank : xing_s0_q.bank;
+  assign cal_mem_rd.bank = cfg_cal_bank;
   assign cal_mem_rd.row = TABLE_ROW_ADDR_W'(read_row_q);
 
   // Towers wait for the table data

@@ -6,8 +6,8 @@
 // pointer flips at phase 0 of the BC0 crossing of the target orbit, or of the
 // next BC0 crossing for a rollback. The old bank then drains for DRAIN_XINGS
 // phase 0s before shadow-side access to it is allowed again. The flip is decided
-// in the phase 8 that issues the crossing and registered, so the bank select of
-// the first CAL read starts at a flop.
+// in the phase 8 that issues the crossing and registered, and so is the bank of
+// the crossing in calibration, which the CAL reads use straight from its flop.
 
 module dct_cfg_swap
   import dct_pkg::*;
@@ -85,6 +85,8 @@ module dct_cfg_swap
   logic check_pass;
   logic armed_next;
   logic rollback_pending_next;
+  logic commit_flip_next;
+  logic rollback_flip_next;
   logic commit_flip;
   logic rollback_flip;
   logic flip;
@@ -110,14 +112,17 @@ module dct_cfg_swap
   assign rollback_pending_next = !rollback_flip && !rollback_abort &&
       (rollback_pending_q || apb_swap_rollback);
 
+  assign commit_flip_next = lnk_cfg_issue_bc0 && armed_next &&
+      (lnk_cfg_issue_orbit == apb_swap_commit_orbit);
+  assign rollback_flip_next = lnk_cfg_issue_bc0 && rollback_pending_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_flip_q   <= 1'b0;
       rollback_flip_q <= 1'b0;
     end else if (lnk_cfg_issue_bc0 || commit_flip_q || rollback_flip_q) begin
-      commit_flip_q <= lnk_cfg_issue_bc0 && armed_next &&
-          (lnk_cfg_issue_orbit == apb_swap_commit_orbit);
-      rollback_flip_q <= lnk_cfg_issue_bc0 && rollback_pending_next;
+      commit_flip_q   <= commit_flip_next;
+      rollback_flip_q <= rollback_flip_next;
     end
   end
 
@@ -125,8 +130,21 @@ module dct_cfg_swap
   assign rollback_flip = rollback_flip_q;
   assign flip = commit_flip || rollback_flip;
 
-  // The crossing starting now already takes the new bank
-  assign swap_cal_bank = active_bank_q ^ flip;
+  // The crossing starting now already takes the new bank. The value is the pointer
+  // XOR the flip, kept in a flop of its own as a timing cut between units: it goes
+  // through dct_cal to the port arbitration and write-back control of every CAL
+  // slice in dct_mem, and must not bring logic of this unit into that path.
+  logic cal_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cal_bank_q <= 1'b0;
+    end else if (lnk_cfg_issue_bc0 || flip) begin
+      cal_bank_q <= (flip ? shadow_bank : active_bank_q) ^ (commit_flip_next || rollback_flip_next);
+    end
+  end
+
+  assign swap_cal_bank = cal_bank_q;
 
   // Reasons to give up. An uncorrectable shadow row found during the walk is
   // held and fails the commit as UE when the walk ends, because every row of the
