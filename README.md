@@ -236,14 +236,14 @@ testbenches again and running every top-level test a second time.
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
 | 3-bit clustered upsets passing silently through dct_mem (datapath ports, scrubber, table reads) | under 0.1% of 100,000 | 0 of 100,602 at CORE 8 (89,100 through the datapath ports, 10,800 through the scrubber, 702 through table reads); 1,814 detected, the rest corrected | `make test` (`mem_upsets_core8`) |
 | Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | decoding proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols); encoding and the narrow write proved without a bound (ABC BDD collapse, then pdr) on the full 28-slot, 256-bit row: the encoder's row is a codeword carrying its data, and a narrow write over a codeword equals a fresh encode of the merged data | `make formal` (`formal-codec`) |
-| Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
+| Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0, and the read request that dct_cal registers a cycle ahead equals the one the live phase gives (proof run again on commit 7d738f2) | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s); a correctable row read by the datapath is written back within 3 crossings; the walk of an ended commit runs on to its last row, and with ROLLBACK allowed during it the CAL run finds the hang of the port in 105 steps (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 55c93f4: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (854 of 859 points), branches 99.8% (905 of 907), 90 of 90 cover points hit, over the 98 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 55c93f4, with the 38 exclusions of `dv/coverage/exclusions.tsv` (the report of that run failed on a 39th exclusion, since removed, and passed on the same data without it) | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 9 of the 33 layout units pass, 24 are not laid out and none failed; over the 9 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
-| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4) | `make netlist-test` |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +610 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,591,180 cells), RTL of commit 55c93f4; lite build +610 ps | `make synth` |
+| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +853 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,591,035 cells), RTL of commit 7d738f2; lite build +610 ps on older RTL, not run again after the register cut | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
 with slang), then the top level with the units as black boxes, and times the
@@ -251,32 +251,34 @@ assembled full-size netlist with OpenSTA at the slow corner, data pins only,
 with port delays of 0.834 ns (max) and 0 (min). Every unit gets the parameters
 that dct_top passes to it in the build, and a unit keeps its child modules
 as separate modules (`SYNTH_HIERARCHICAL=1`). The figures below come from
-`make synth` run in pieces on the RTL of commit 55c93f4, the last RTL change
-(a later commit only reformats four files with Verible). Every unit and the
-top level were first synthesized on the RTL of commit 67941f9, and dct_egm,
-dct_jet and dct_cfg, whose RTL changed after it, were synthesized again
-before `make synth-report-full` timed the assembled design. The lite
-build (`make synth-report-lite`) was timed on the RTL of commit 833a01f, which
-differs from the last RTL only in dct_egm, a unit the lite build leaves out.
-Its units that get the same parameters as in the full build took the full
-build's netlists, and dct_srt, dct_out, dct_cfg and the top level were
-synthesized for it. The unit syntheses took between 1 and 17 minutes each on
-one thread, and each timing run about 7 minutes.
+`make synth` run in pieces on the RTL of commit 7d738f2, the last RTL change.
+Every unit and the top level were synthesized from scratch on RTL that is
+identical to it (`make build/synth/full/<unit>.v`, two at a time), dct_cal
+and dct_cfg once more after the bank flop was added, and then
+`make synth-report-full` timed the assembled design. The unit syntheses took
+between 33 s (dct_out) and 15 minutes (dct_mem) each on one thread, and the
+timing run 25 minutes, on a machine that two layouts and other builds kept at
+a load of 30 to 40. The lite build (`make synth-report-lite`) was timed before
+the register cut, on the RTL of commit 833a01f, and was not run again. Its
+units that get the same parameters as in the full build took the full build's
+netlists, and dct_srt, dct_out, dct_cfg and the top level were synthesized
+for it. dct_cfg gained one flop with the cut, and its layout in Layout at the
+reduced size was run on the RTL before it.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | --- | ---: | ---: |
 | dct_lnk | 203,318 | 34,633 | | 28,758 | 1247 |
-| dct_cal | 233,664 | 12,795 | | 27,864 | 1643 |
+| dct_cal | 233,498 | 12,799 | | 27,858 | 1466 |
 | dct_egm | 236,187 | 14,658 | | 27,713 | 1602 |
 | dct_jet | 327,940 | 30,642 | | 41,276 | 1647 |
 | dct_sum | 173,601 | 7,627 | | 19,554 | 1566 |
 | dct_srt | 56,113 | 4,784 | | 6,782 | 1581 |
 | dct_out | 13,332 | 3,350 | | 2,145 | 1363 |
-| dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 610 |
-| dct_cfg | 5,715 | 587 | | 715 | 774 |
+| dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 1255 |
+| dct_cfg | 5,736 | 588 | | 716 | 853 |
 | dct_mon | 33,829 | 3,599 | | 4,230 | 1638 |
 | dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1128 |
-| dct_top, full build | 1,591,180 | 143,401 | 71 | 341,996 | 610 |
+| dct_top, full build | 1,591,035 | 143,406 | 71 | 341,992 | 853 |
 | dct_top, lite build | 1,264,239 | 120,260 | 40 | 221,692 | 610 |
 
 dct_egm was 182,032 cells and 22,077 um2 as one module. Split into child
@@ -293,14 +295,28 @@ unit. The top level itself holds the reset synchronizer (5 cells) and its
 output ports have +1737 ps. No endpoint fails setup, and the worst hold slack
 is +16 ps with an ideal clock.
 
-The worst path (+610 ps, 25 logic cells) starts at the crossing phase register
-of the timing generator in dct_lnk, runs through the CAL read request that
-dct_cal forms from it and the write enable of the maintenance engine in
-dct_mem, and ends at the write-back row register of a CAL slice. Two of its
-nets are unbuffered before placement (fanout 92 on the read request and 58 on
-the write enable) and take 590 ps and 311 ps of it.
+The worst path (+853 ps, 33 logic cells) starts at the APB address input,
+which takes 834 ps of the period as its input delay, and runs through the
+register decode of dct_cfg (a CANCEL write) into the commit state of
+dct_cfg_swap.
 
-OpenSTA reports slew or capacitance violations on 11,587 pins before
+Until the last RTL change the worst path (+610 ps, 25 logic cells) started at
+the crossing phase register of the timing generator in dct_lnk, ran through
+the CAL read request that dct_cal formed from the phase in the same cycle and
+the write enable of the maintenance engine in dct_mem, and ended at the
+write-back row register of a CAL slice. Two of its nets were unbuffered before
+placement (fanout 92 on the read request and 58 on the write enable) and took
+590 ps and 311 ps of it. dct_cal now forms the read enable and row a cycle
+ahead and registers them, and the bank of the request comes without a gate
+from a flop in dct_cfg_swap (see Swap point in `doc/microarchitecture.rst`),
+so every bit of the request comes straight from a flop and no path crosses
+three units there. With the read request alone registered, the bank took over
+as the worst path at +669 ps, from the bank pointer through its XOR with the
+flip in dct_cfg and the bank select in dct_cal. The worst endpoint in dct_mem
+is now +1255 ps, from that bank flop to the write-back row register of a CAL
+slice, and the two nets are still unbuffered before placement.
+
+OpenSTA reports slew or capacitance violations on 11,591 pins before
 buffering. In the first run, with 11,456 such pins, 8,467 were asynchronous
 set and reset pins on the unbuffered reset net and 2,989 other cell pins
 (1,824 in dct_lnk, 909 in dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in
@@ -548,12 +564,13 @@ dct_spy and dct_mon are units of the test like the others, and dct_cfg is
 synthesized with `SPY_EN=1` as dct_top passes it. The testbench has its own
 model of the spy's fakeram7_2048x39, and the netlist runs name that macro,
 which the layout config leaves out. The last run passed on the RTL of commit
-55c93f4, the last RTL change, with dct_egm and `dct_jet_strip` split into
-child modules and the ROLLBACK refusal in dct_cfg. It took 3,663 cycles with
-246 APB transfers and 370 output frames (8 of them with jets or sums), every
-control output was known from the release of reset on, and every compared
-output equalled the RTL run, which in turn matched the reference model on all
-370 frames. The netlist had 685,632 cells (dct_jet 130,548, dct_mem 110,127,
+55c93f4, before the registered CAL read request and bank of commits 567855b
+and 7d738f2, and has not been run since. That RTL had dct_egm and
+`dct_jet_strip` split into child modules and the ROLLBACK refusal in dct_cfg.
+It took 3,663 cycles with 246 APB transfers and 370 output frames (8 of them
+with jets or sums), every control output was known from the release of reset
+on, and every compared output equalled the RTL run, which in turn matched the
+reference model on all 370 frames. The netlist had 685,632 cells (dct_jet 130,548, dct_mem 110,127,
 dct_cal 104,009, dct_egm 65,795, dct_spy 37,114, dct_mon 24,291). The run
 took 29 minutes and 7.5 GB at its peak on a busy machine, with dct_egm
 synthesized again and the other units kept from runs on earlier commits
@@ -573,7 +590,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | `make pnr` has laid out 9 of its 33 layout units, and the other 24 have no layout | every unit is under 40,000 cells after synthesis, and each of the 9 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed. Three more (`dct_cal_glue`, the first unit with a die sized by its ports, `dct_jet_strip_max` and `dct_jet_calib`) were in detailed routing when the round ended, and the rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two threads of a shared machine, and 14 units have 15,000 to 39,000 cells. This is the third round of layouts, and the miss stays listed with these figures |
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | its split into child modules for layout keeps the children apart in the hierarchical synthesis (about 31,600 cells) and maps the split RTL's adders differently (about 22,500 cells, cause not found); the flops are the same 14,658. The four children of `dct_jet_strip` add up to 10,846 more cells at `CORE=8` than the module whole, for the same 7,082 flops |
-| The worst full-size path crosses three units in one cycle, and `make pnr` times it only in pieces | it runs from the phase register in dct_lnk through the CAL read request of dct_cal and the write enable of the maintenance engine to a CAL slice of dct_mem (+610 ps before placement, two unbuffered nets with fanout 92 and 58 in it); each unit layout sees only its own part against an 834 ps port delay. A register on the CAL read request or on the engine's busy input would cut it |
 | The units whose die is sized by their port count are mostly empty and have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and `dct_cal_glue` one of 121 um. All four pass pin placement and global placement (see Die size and pin room). `dct_lnk_store` gets a 112 um die on which `place_pins` finds room, but it was not placed for lack of time. The port buffers sit along the edges, the timing-driven placement of `dct_lnk_glue` added 8,517 buffers on long nets, and the placer's own estimate puts its worst 0.5% of routing tiles at 1.75 times their capacity. Whether an 80% pin fill on M4 to M7 routes without DRC, and how long such a route takes, is not known yet |
 | `make netlist-test` takes about an hour and 7.5 GB from scratch | the whole `CORE=8` netlist (685,632 cells) is compiled and simulated in Icarus at once |
 | Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
@@ -581,6 +597,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | `top_stress` keeps some stimulus inside what the model can time | LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open. The model does not know the scrubber's schedule, so a 3-bit upset goes only where a timed read finds it first (shadow rows the running walk has still to read, or active CAL rows right after a phase 8 while a MEM_UE trigger waits), and a commit waits while its shadow holds an uncorrectable row |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
-| 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
+| 11,591 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
 | The protocol model leaves out a second slice sharing the maintenance decoder, a commit armed across a BC0 that is not its target, the banked parameter registers, the epoch and the output frame, resync other than as a CANCEL, a JET datapath that reads only the rows of seeded slots, the last 4 cycles in which a walk holds the port, a commit failing at the check after its walk met an uncorrectable row (the model fails it at once and lets the walk run on), and, with two upsets, reset, table reads, row clears, ROLLBACK and any pair of upsets other than a stuck cell present from the start and one more upset | each run of `make model` must finish in five minutes of CPU time on one thread, and the larger two-upset runs were stopped past that with no error found up to then. The rest are simplifications of the model rather than cuts for time (see Table access protocol model, What the model leaves out) |
