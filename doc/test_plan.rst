@@ -128,7 +128,16 @@ not the strobe's own cycle.
 
 The scrubber's schedule stays unknown to the model, so a stimulus whose
 outcome depends on which read finds an uncorrectable row first is kept out of
-the checks that depend on it. An armed commit that meets an uncorrectable
+the checks that depend on it. The specification gives the scrubber's order
+over rows and banks and the event cycle of a scrub read, but not enough to
+place every scrub read in a given phase 8. It leaves open from which phase 8
+on a correction offered in ``I + 6`` can be written back, how the turn
+between scrub reads and APB reads of a bank in use starts after reset and
+whether it moves when only one of them waits, how many cycles before a phase
+8 such an APB read must be issued to take it, whether a write-back counts as
+a write for the rule that drops corrections read before a write, in which
+cycle a read-modify-write or each row of a clear writes its SRAM, and whether
+the phase 8 that is held until cycle D after reset gives a scrub read. An armed commit that meets an uncorrectable
 shadow row is still followed with both outcomes until CFG_STATUS settles it.
 The model fails the test when an uncorrectable datapath read that it cannot
 time meets an armed MEM_UE trigger, or when a commit fails at an unknown
@@ -145,11 +154,36 @@ holds an uncorrectable row. While a capture waits for a MEM_UE trigger, 3-bit
 upsets go only into active CAL rows 3 to 7, in the cycle after a phase 8, so
 that the datapath read of that crossing finds them first. The MEM_UE source
 is armed only when no uncorrectable row is left, and the commit-fail source
-only with no commit pending or while its walk runs. Resets are released so
+only with no commit pending or while its walk runs. A correctable row gets
+no new upset in the three crossings after its write-back, because a
+correction read before that write-back may still be written back over it.
+Resets are released so
 that the post-reset clear ends in mid-orbit, because the first cycle of BC0
 search after the clear is still being settled. ORBIT_LEN is written in
 mid-traffic with a random access cycle, and the lanes switch to the new length
 on the crossing the link timing rule gives.
+
+``top_stress_wide`` runs the same rounds with three limits lifted. Upsets
+of every shape go into any row of either bank while no MEM_UE or commit-fail
+trigger waits, and a third of them are aimed at rows that still wait for
+their write-back. Such a second upset keeps the row within two symbols and
+two single bits of its clean codeword, so every correction still restores
+that codeword, and the model keeps watching a row that turned uncorrectable
+while a correction of it may be queued. A crossing in flight when such a row
+is restored gets the restored outcome as a second accepted one, because JET
+rows are read up to 35 cycles after the phase 0 at which the model builds
+the frame. A commit also goes ahead while its shadow holds an uncorrectable
+row, with the COMMIT write placed so that its C is four cycles from every
+``X + 4``, the shadow not in use and no queued write-back able to restore
+the row. The walk finds the row and the result is UE, but a scrub read that
+finds it again may show the result anywhere from ``I_L + 6`` to Q, so BUSY,
+ARMED and RESULT are left open there and the result count is a range. The
+same window applies in ``top_stress`` when a 3-bit upset lands in a row the
+walk has still to read. Uncorrectable rows are cleared every 24 rounds
+instead of every 8. Still kept out are a row made uncorrectable after the
+walk read it while the walk has met no other one, a row that a queued
+write-back may restore in the shadow of a running walk, and 3-bit upsets
+outside the timed CAL rows while a MEM_UE trigger waits.
 
 The monitor tests run on the full, lite and CORE 8 builds with the seeds of
 ``dv/tests.list`` (``mon_irq``, ``mon_commit``, ``mon_slverr``, ``mon_reset``,
@@ -658,6 +692,14 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        and ``irq`` are compared with the model, and latency is counted by the
        testbench. The test prints the last 24 actions before an error
      - none
+     - CORE 8
+   * - ``top_stress_wide``
+     - ``top_stress`` with upsets in any row of either bank, second upsets on
+       rows that wait for their write-back (some left uncorrectable until it
+       comes), and commits of a shadow that holds an uncorrectable row. The
+       test prints how many of each it placed and fails when a run has no
+       second upset or no such commit
+     - seed 4, see the known issues of the README
      - CORE 8
    * - ``top_spy_stop_last``
      - STOP with access cycle ``R_L + 2`` to ``R_L + 8`` of the only played

@@ -153,6 +153,14 @@ class DctModel {
   // the model found with events it cannot time
   bool walk_will_read(int sram, int row) const;
   bool commit_walking() const { return commit_ == CommitState::kWalking; }
+  // the walk of the pending commit has met an uncorrectable row, so its result is UE
+  bool commit_ue_certain() const;
+  // a UE result that a scrub read may show before the check cycle is not yet shown for certain
+  bool commit_result_open() const { return ue_window_ && now_ <= ue_late_ + 1; }
+  // rows of a bank that are uncorrectable now, and of them those that a
+  // queued write-back may still restore
+  int uncorrectable_rows(int bank, bool restorable_only) const;
+  bool shadow_free() const { return !shadow_in_use(now_); }
   // an armed capture waits for a trigger from this SPY_CONFIG source
   bool spy_source_open(uint32_t enable) const;
   const std::string& model_problem() const { return model_problem_; }
@@ -177,6 +185,11 @@ class DctModel {
   MonRange mon_counter(int id) const;
   std::vector<std::pair<int, int>> rows_awaiting_repair() const;
   void repair_seen(int sram, int row);
+  // cycle of the last write-back the harness saw rewrite this row
+  uint64_t repaired_at(int sram, int row) const {
+    auto found = repaired_at_.find({sram, row});
+    return found == repaired_at_.end() ? 0 : found->second;
+  }
   void mon_status_event(int bit, uint64_t early, uint64_t late, bool optional = false);
   int phase() const { return phase_; }
   uint64_t last_phase8() const { return last_phase8_; }
@@ -328,6 +341,7 @@ class DctModel {
   void walk_read(WalkRun& walk);
   void walk_check(WalkRun& walk);
   void shadow_ue_found(uint64_t u);
+  void open_ue_window(const WalkRun& walk);
   void spy_source_event(uint32_t enable, uint64_t cycle);
   void note_problem(const std::string& text) {
     if (model_problem_.empty()) model_problem_ = text;
@@ -460,6 +474,10 @@ class DctModel {
   uint32_t commit_accept_orbit_ = 0;
   bool commit_uncertain_ = false;
   bool commit_doomed_ = false;
+  // a UE result shown somewhere from ue_early_ to ue_late_
+  bool ue_window_ = false;
+  uint64_t ue_early_ = 0;
+  uint64_t ue_late_ = 0;
   uint64_t config_changed_ = 0;
 
   // physical rows of every SRAM, and rows waiting for repair
@@ -480,6 +498,10 @@ class DctModel {
   std::deque<CalSweep> cal_sweeps_;
   std::vector<JetIssue> jet_issues_;
   std::set<std::pair<int, int>> awaiting_;
+  // codeword of every upset row as it was before its first upset
+  std::map<std::pair<int, int>, Row> clean_rows_;
+  std::map<std::pair<int, int>, uint64_t> repaired_at_;
+  std::map<std::pair<int, int>, uint64_t> awaiting_since_;
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
   std::map<std::pair<int, int>, uint64_t> flip_cycles_;
   mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed

@@ -104,6 +104,7 @@ void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);
   sram_row(sram, index) = codec::encode(data);
+  clean_rows_.erase({sram, index});
   mon_.end_exposure(sram, index, now_, false);
   awaiting_.erase({sram, index});
   episodes_.erase({sram, index});
@@ -133,6 +134,12 @@ uint32_t DctModel::walk_crc(int bank, bool& ue) const {
 
 void DctModel::flip(int sram, int row, int bit) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth || bit < 0 || bit >= kRowBits) return;
+  {
+    // the row as a write-back would restore it, kept while it holds an upset
+    Row data, fixed;
+    if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kClean)
+      clean_rows_[{sram, row}] = sram_row(sram, row);
+  }
   codec::flip_bit(sram_row(sram, row), bit);
   upset_[sram][row] = true;
   mon_flip(sram, row);
@@ -146,6 +153,12 @@ void DctModel::flip(int sram, int row, int bit) {
     refresh_frame(pending, true);
   }
 
+  // A scrub read may find a new uncorrectable row of a walked bank between
+  // I_L + 6 and Q, and a walk that met one already fails with UE either way.
+  for (const WalkRun& walk : walks_) {
+    if (walk.stage == WalkStage::kCheck && walk.for_commit && walk.ue && walk.bank == bank) open_ue_window(walk);
+  }
+
   // an armed commit meets an uncorrectable shadow row
   bool used = sram < kSramJetA ? row < 8 : row < jet_rows_per_position_;
   if (commit_ == CommitState::kArmed && bank != bank_.active && used) {
@@ -155,7 +168,7 @@ void DctModel::flip(int sram, int row, int bit) {
       uint64_t bound = 4 * 2 * rows + 2;
       uint64_t orbits = (commit_orbit_ - cal_orbit_) & 0xFFFFFF;
       uint64_t left = orbits * orbit_len_ > cal_bcn_ ? orbits * orbit_len_ - cal_bcn_ : 0;
-      if (left > bound) {
+      if (left > bound && !awaiting_.count({sram, row})) {
         commit_finish(kResultUe, now_ + 9 * (bound + 2));
         commit_doomed_ = true;
       } else {
@@ -173,8 +186,11 @@ bool DctModel::row_is_clean(int sram, int row) const {
 Row DctModel::clean_codeword(int sram, int row) const {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return Row{};
   Row data, fixed;
-  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable)
-    return sram_row(sram, row);
+  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
+    // a write-back queued before a later upset restores the row as it was
+    auto remembered = clean_rows_.find({sram, row});
+    return remembered == clean_rows_.end() ? sram_row(sram, row) : remembered->second;
+  }
   return codec::encode(data);
 }
 
@@ -186,9 +202,15 @@ Row DctModel::physical_row(int sram, int row) const {
 void DctModel::repair(int sram, int row) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return;
   Row data, fixed;
-  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) return;
-  sram_row(sram, row) = codec::encode(data);
+  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
+    auto remembered = clean_rows_.find({sram, row});
+    if (remembered == clean_rows_.end()) return;
+    sram_row(sram, row) = remembered->second;
+  } else {
+    sram_row(sram, row) = codec::encode(data);
+  }
   upset_[sram][row] = false;
+  clean_rows_.erase({sram, row});
 }
 
 // Crossing tags and bank swaps
@@ -347,7 +369,8 @@ void DctModel::walk_apply() {
     commit_ = CommitState::kArmed;
     config_changed_ = now_;
   } else {
-    commit_finish(decision_.result, decision_.shown, decision_.shown);
+    bool open = ue_window_ && decision_.result == kResultUe;
+    commit_finish(decision_.result, decision_.shown, open ? ue_early_ : decision_.shown);
   }
 }
 
@@ -381,6 +404,7 @@ void DctModel::walk_cycle() {
             walk.last = now_;
             port_free_ = now_ + 6;
             walk.stage = WalkStage::kCheck;
+            if (walk.for_commit && walk.ue && uncorrectable_rows(walk.bank, false) > 0) open_ue_window(walk);
           }
         }
         break;
@@ -440,7 +464,43 @@ void DctModel::walk_check(WalkRun& walk) {
   walk.for_commit = false;
   uint64_t shown = walk.last + 16;
   decision_ = {true, result, shown, walk.crc, !walk.ue};
-  if (result) spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, shown);
+  if (result && ue_window_ && spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL))
+    note_problem("a UE result that a scrub read may show early, with the commit-fail trigger enabled");
+  else if (result)
+    spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, shown);
+}
+
+// A scrub read in phase 8 X reaches the commit in u = X + 4, and from I_L + 6
+// on it fails the commit in u. The walk has found an uncorrectable row, so
+// the result is UE in any case, and only its cycle is open.
+void DctModel::open_ue_window(const WalkRun& walk) {
+  if (ue_window_) return;
+  ue_window_ = true;
+  ue_early_ = walk.last + 6;
+  ue_late_ = walk.last + 16;
+}
+
+bool DctModel::commit_ue_certain() const {
+  if (commit_ != CommitState::kWalking) return false;
+  for (const WalkRun& walk : walks_) {
+    if (walk.for_commit) return walk.ue;
+  }
+  return false;
+}
+
+int DctModel::uncorrectable_rows(int bank, bool restorable_only) const {
+  int count = 0;
+  for (int table = 0; table < 2; ++table) {
+    for (int row = 0; row < table_rows(table); ++row) {
+      int sram, index;
+      table_location(table, bank, row, sram, index);
+      if (!upset_[sram][index]) continue;
+      Row data, fixed;
+      if (codec::decode(sram_row(sram, index), data, fixed) != codec::Status::kUncorrectable) continue;
+      if (!restorable_only || awaiting_.count({sram, index})) ++count;
+    }
+  }
+  return count;
 }
 
 // An uncorrectable shadow row found outside the walk, by a read of the
@@ -459,12 +519,16 @@ void DctModel::shadow_ue_found(uint64_t u) {
       walk.ue = true;
       return;
     }
+    if (walk.ue) {
+      open_ue_window(walk);
+      return;
+    }
   }
   note_problem("an uncorrectable shadow row reached a commit between its walk and its check");
 }
 
 void DctModel::walk_done() {
-  if (commit_ == CommitState::kWalking && !decision_.pending)
+  if (commit_ == CommitState::kWalking && !decision_.pending && !(ue_window_ && now_ + 1 >= ue_early_))
     note_problem("CFG_STATUS showed the end of a checksum walk before the model's check cycle");
 }
 
@@ -534,6 +598,7 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   if (near_phase0() && (bank_.drain_count == 1 || recent(config_changed_, phase_slack_ + 1))) mask &= ~0x10u;
   if (commit_doomed_) mask &= ~0x00000F06u;
   if (commit_uncertain_) mask &= ~0x00FF0F7Fu;
+  if (ue_window_ && now_ + 1 >= ue_early_ && now_ <= ue_late_ + 1) mask &= ~0x00000F06u;
   return value;
 }
 
@@ -673,6 +738,20 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
       bool commit_pending = commit_ != CommitState::kIdle;
       if (command == DCT_CFG_CTRL_COMMIT) {
         if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
+        // A scrub read may find an uncorrectable shadow row in u from C to W,
+        // in a cycle the model does not know. With W = C that is only a scrub
+        // read in C - 4.
+        if (uncorrectable_rows(1 - bank_.active, false) > 0) {
+          if (shadow_in_use(edge))
+            note_problem("a COMMIT with an uncorrectable shadow row while the shadow is in use");
+          for (uint64_t start : mon_.phase8_starts()) {
+            if (start + 2 <= edge && edge <= start + 7)
+              note_problem("a COMMIT with an uncorrectable shadow row whose C is near a scrub read's u");
+          }
+          if (uncorrectable_rows(1 - bank_.active, true) > 0)
+            note_problem("a COMMIT while a shadow row is uncorrectable until its queued write-back");
+        }
+        ue_window_ = false;
         commit_ = CommitState::kWalking;
         pending_since_ = edge;
         commit_doomed_ = false;
@@ -809,6 +888,7 @@ ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
     table_location(table, bank, row, sram, index);
     sram_row(sram, index) = Row{};
     upset_[sram][index] = false;
+    clean_rows_.erase({sram, index});
   } else {
     int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
     for (int base : bases) {
@@ -816,6 +896,7 @@ ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
         if (!sram_valid(base + position)) continue;
         srams_[base + position].fill(Row{});
         upset_[base + position].fill(false);
+        for (int index = 0; index < kSramDepth; ++index) clean_rows_.erase({base + position, index});
       }
     }
   }

@@ -79,6 +79,7 @@ void DctModel::reset() {
   commit_accept_orbit_ = 0;
   commit_uncertain_ = false;
   commit_doomed_ = false;
+  ue_window_ = false;
   config_changed_ = 0;
 
   srams_.assign(128, std::array<Row, kSramDepth>{});
@@ -90,6 +91,9 @@ void DctModel::reset() {
   previous_phase_ = 8;
   last_phase8_ = 0;
   awaiting_.clear();
+  clean_rows_.clear();
+  repaired_at_.clear();
+  awaiting_since_.clear();
   mon_reset();
   spy_reset();
 }

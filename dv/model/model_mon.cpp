@@ -72,6 +72,12 @@ void MonModel::add(const MonEvent& event) {
   live_.push_back(copy);
 }
 
+void MonModel::make_optional(int counter, uint64_t cycle) {
+  for (MonEvent& event : live_) {
+    if (event.counter == counter && event.early == cycle) event.optional = true;
+  }
+}
+
 void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
   for (MonExposure& exposure : exposures_) {
     if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
@@ -582,7 +588,17 @@ void DctModel::mon_flip(int sram, int row) {
   exposure.rows = table == 0 ? 8 : jet_rows_per_position_;
   mon_.add_exposure(exposure);
   if (exposure.uncorrectable) {
-    awaiting_.erase({sram, row});
+    // A row that was waiting for its write-back stays watched, because the
+    // correction of an earlier read may still be written back over it.
+    // Bits flipped in one edge come as one upset, so no read can have
+    // corrected the row between them.
+    auto since = awaiting_since_.find({sram, row});
+    if (awaiting_.count({sram, row}) && since != awaiting_since_.end() && since->second < now_) {
+      // still watched
+    } else {
+      awaiting_.erase({sram, row});
+      clean_rows_.erase({sram, row});
+    }
   } else {
     // A second row waiting for the write-back register of a position (both
     // banks share it) can have its scrub corrections dropped while the other
@@ -594,6 +610,7 @@ void DctModel::mon_flip(int sram, int row) {
       mon_.contend(other.first, other.second);
       mon_.contend(sram, row);
     }
+    if (!awaiting_.count({sram, row})) awaiting_since_[{sram, row}] = now_;
     awaiting_.insert({sram, row});
     episodes_.erase({sram, row});
   }
@@ -628,7 +645,24 @@ std::vector<std::pair<int, int>> DctModel::rows_awaiting_repair() const {
 void DctModel::repair_seen(int sram, int row) {
   if (!awaiting_.count({sram, row})) return;
   awaiting_.erase({sram, row});
+  Row data, fixed;
+  bool was_uncorrectable = codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable;
   repair(sram, row);
+  repaired_at_[{sram, row}] = now_;
+
+  // Crossings in flight that read the restored row after its write-back get
+  // the repaired outcome as a second accepted one, since the model builds a
+  // frame at its phase 0 and JET rows are read up to 35 cycles later.
+  if (was_uncorrectable) {
+    int row_bank = (sram % 64) >= 32 ? 1 : 0;
+    uint64_t edge = before(now_, 1);
+    for (Pending& pending : in_flight_) {
+      if (!pending.tagged || pending.crossing.a_cycle + 72 + kFrameWords <= edge) continue;
+      if (std::find(pending.banks.begin(), pending.banks.end(), row_bank) == pending.banks.end()) continue;
+      refresh_frame(pending, true);
+      mon_.make_optional(kMonOutMemUe, pending.crossing.a_cycle + 72);
+    }
+  }
 
   uint64_t phase8 = mon_phase8_start(before(now_, 1));
   int bank = (sram % 64) >= 32 ? 1 : 0;

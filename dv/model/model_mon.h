@@ -92,6 +92,8 @@ class MonModel {
   void reset(int lanes, int jet_rows_per_position);
 
   void add(const MonEvent& event);
+  // events of a counter in this cycle may now also be absent
+  void make_optional(int counter, uint64_t cycle);
   void add_exposure(const MonExposure& exposure) { exposures_.push_back(exposure); }
   void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
   bool exposed(int sram, int row) const;

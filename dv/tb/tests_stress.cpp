@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "model_codec.h"
 #include "scenario.h"
 #include "stimulus.h"
 
@@ -52,18 +53,26 @@ std::string hex32(uint32_t value) {
 
 class Stress {
  public:
-  explicit Stress(Bench& bench)
-      : bench_(bench), rng_(bench.rng()), log_(bench), core_(bench.core()), lanes_(bench.lanes().lanes()) {}
+  Stress(Bench& bench, bool wide)
+      : bench_(bench),
+        rng_(bench.rng()),
+        log_(bench),
+        core_(bench.core()),
+        lanes_(bench.lanes().lanes()),
+        wide_(wide) {}
 
   void run(int rounds, int resets);
 
  private:
   uint64_t crossing_now() const { return (bench_.cycle() - bench_.lanes().base()) / 9; }
-  bool config_frozen() const { return bench_.model().commit_uncertain(); }
+  bool config_frozen() const { return bench_.model().commit_uncertain() || bench_.model().commit_result_open(); }
   int sram_of(int table, int bank, int position) const {
     return (table ? (bank ? dct::kSramJetB : dct::kSramJetA) : (bank ? dct::kSramCalB : dct::kSramCalA)) + position;
   }
   bool clean(int sram, int row) const;
+  bool settled(int sram, int row) const;
+  bool within_code(int sram, int row, const std::vector<int>& bits) const;
+  bool any_uncorrectable() const;
 
   void lane_errors();
   void lane_slip();
@@ -85,6 +94,7 @@ class Stress {
   StimulusLog log_;
   int core_;
   int lanes_;
+  bool wide_;
   bool commit_pending_ = false;
   bool walk_seen_ = false;
   int commit_shadow_ = 0;
@@ -93,6 +103,7 @@ class Stress {
   std::set<std::pair<int, int>> uncorrectable_;
   int commits_ = 0, swaps_ = 0, upsets_ = 0, resets_ = 0, plays_ = 0, captures_ = 0;
   int orbit_writes_ = 0, near_targets_ = 0, walk_upsets_ = 0, ue_arms_ = 0, fail_arms_ = 0;
+  int second_upsets_ = 0, restorable_ = 0, ue_commits_ = 0, late_walk_upsets_ = 0;
   std::array<int, 8> results_{};
 };
 
@@ -102,6 +113,47 @@ bool Stress::clean(int sram, int row) const {
     if (key.first == sram && key.second == row) return false;
   }
   return true;
+}
+
+// A write-back of a correction read before the row's last write-back can
+// still come up to two phase 8s after it, so a row rewritten in the last
+// three crossings gets no new upset.
+bool Stress::settled(int sram, int row) const {
+  uint64_t repaired = bench_.model().repaired_at(sram, row);
+  return repaired == 0 || bench_.model().now() > repaired + 27;
+}
+
+// Flipping these bits keeps a row that waits for its write-back within what
+// the code corrects or surely detects (two symbols and two single bits at
+// most against its clean codeword), so every correction still restores that
+// codeword. A bit is never flipped back.
+bool Stress::within_code(int sram, int row, const std::vector<int>& bits) const {
+  const dct::DctModel& model = bench_.model();
+  if (model.row_is_clean(sram, row)) return true;
+  bool waits = false;
+  for (const auto& key : model.rows_awaiting_repair()) waits |= key.first == sram && key.second == row;
+  if (!waits) return true;
+  dct::Row physical = model.physical_row(sram, row);
+  dct::Row reference = model.clean_codeword(sram, row);
+  std::set<int> symbols, singles;
+  for (int bit = 0; bit < 252; ++bit) {
+    bool wrong = dct::codec::get_bit(physical, bit) != dct::codec::get_bit(reference, bit);
+    if (std::find(bits.begin(), bits.end(), bit) != bits.end()) {
+      if (wrong) return false;
+      wrong = true;
+    }
+    if (!wrong) continue;
+    if (bit % 9 == 8) {
+      singles.insert(bit / 9);
+    } else {
+      symbols.insert(bit / 9);
+    }
+  }
+  return symbols.size() <= 2 && singles.size() <= 2;
+}
+
+bool Stress::any_uncorrectable() const {
+  return bench_.model().uncorrectable_rows(0, false) + bench_.model().uncorrectable_rows(1, false) > 0;
 }
 
 // Bad frames of every kind, and runs of garbage that unalign a lane until the
@@ -187,9 +239,19 @@ void Stress::upset() {
   int table = rng_() % 3 == 0 ? 1 : 0;
   int bank = pick(rng_, 0, 1);
   int shape = pick(rng_, 0, 6);
+  // the wide run aims a third of its upsets at rows still waiting for their write-back
+  std::pair<int, int> target{-1, -1};
+  if (wide_ && rng_() % 3 == 0) {
+    auto waiting = model.rows_awaiting_repair();
+    if (!waiting.empty()) {
+      target = waiting[rng_() % waiting.size()];
+      table = target.first >= dct::kSramJetA ? 1 : 0;
+      bank = (target.first % 64) >= 32 ? 1 : 0;
+    }
+  }
   // while a walk runs, the shadow gets most upsets
   bool walking = commit_pending_ && model.commit_walking();
-  if (walking && rng_() % 4) bank = bench_.shadow_bank();
+  if (walking && target.first < 0 && rng_() % 4) bank = bench_.shadow_bank();
   bool shadow = bank == bench_.shadow_bank();
   // The model times the walk and the datapath reads but not the scrubber. A
   // shape that may leave a row uncorrectable (3 bits) therefore goes only
@@ -209,6 +271,7 @@ void Stress::upset() {
     timed_active = true;
   }
   int position = table ? pick(rng_, 0, 1) : pick(rng_, 0, model.cal_positions() - 1);
+  if (target.first >= 0) position = target.first % 32;
   int sram = sram_of(table, bank, position);
   int rows = table ? core_ * 4 : 8;
   // cells as (row offset, bit offset)
@@ -239,14 +302,59 @@ void Stress::upset() {
   for (int tries = 0; walking && shadow && tries < 4 && !model.walk_will_read(sram, row); ++tries)
     row = pick(rng_, 0, rows - 3);
   int bit = pick(rng_, 0, 249);
+  if (target.first >= 0) {
+    // the cluster covers the target row and starts within a slot of one of its wrong bits
+    int reach = 0;
+    for (const auto& cell : cells) reach = std::max(reach, cell.first);
+    row = -1;
+    for (const auto& cell : cells) {
+      int start = target.second - cell.first;
+      if (start >= 0 && start + reach < rows) row = start;
+    }
+    if (row < 0) return;
+    dct::Row physical = model.physical_row(sram, target.second);
+    dct::Row reference = model.clean_codeword(sram, target.second);
+    std::vector<int> wrong;
+    for (int b = 0; b < 252; ++b) {
+      if (dct::codec::get_bit(physical, b) != dct::codec::get_bit(reference, b)) wrong.push_back(b);
+    }
+    if (!wrong.empty()) bit = std::clamp(wrong[rng_() % wrong.size()] + pick(rng_, -9, 9), 0, 249);
+  }
   std::set<int> touched;
   for (const auto& cell : cells) touched.insert(row + cell.first);
   for (int r : touched) {
-    if (!clean(sram, r)) return;
+    if (!settled(sram, r)) return;
+    if ((!wide_ || timed_active) && !clean(sram, r)) return;
+  }
+  // what the flips leave in each row
+  bool makes_ue = false, restorable = false, second = false;
+  for (int r : touched) {
+    std::vector<int> bits;
+    for (const auto& cell : cells) {
+      if (row + cell.first == r) bits.push_back(bit + cell.second);
+    }
+    if (!within_code(sram, r, bits)) return;
+    second |= !model.row_is_clean(sram, r);
+    dct::Row physical = model.physical_row(sram, r);
+    for (int b : bits) dct::codec::flip_bit(physical, b);
+    dct::Row data, fixed;
+    if (dct::codec::decode(physical, data, fixed) != dct::codec::Status::kUncorrectable) continue;
+    makes_ue = true;
+    for (const auto& key : model.rows_awaiting_repair()) restorable |= key.first == sram && key.second == r;
   }
   bool walk_rows = walking && shadow;
   for (int r : touched) walk_rows = walk_rows && model.walk_will_read(sram, r);
-  if (shape >= 4 && walking && shadow && !walk_rows) return;
+  if (makes_ue && shadow && commit_pending_) {
+    // A row that a queued write-back may restore could be found by a scrub
+    // read before that and by the walk after it, and a scrub read may show a
+    // UE result early while the commit-fail trigger waits.
+    if (restorable && walking) return;
+    if (fail_watch) return;
+    // A row the walk has read already makes the result UE only when the walk
+    // met another uncorrectable row, otherwise it depends on the scrubber.
+    if (walking && !walk_rows && !(wide_ && model.commit_ue_certain())) return;
+  }
+  if (makes_ue && ue_watch && !timed_active) return;
   if (timed_active) {
     // phase 0 of crossing n is R_n + 10, and lane 0 sets R_n at base + 9n + 4
     uint64_t base = bench_.lanes().base() + 14;
@@ -260,7 +368,7 @@ void Stress::upset() {
   }
   // an uncorrectable row in the active bank stays until a swap makes it the
   // shadow, so they are kept rare
-  if (shape >= 4 && bank == bench_.model().active_bank() && rng_() % 4) return;
+  if (shape >= 4 && bank == bench_.model().active_bank() && rng_() % (wide_ ? 2 : 4)) return;
   std::string text = "upset shape " + std::to_string(shape) + " SRAM " + std::to_string(sram) + ":";
   for (const auto& cell : cells) {
     bench_.flip(sram, row + cell.first, bit + cell.second);
@@ -277,8 +385,17 @@ void Stress::upset() {
     }
   }
   ++upsets_;
+  if (second) {
+    ++second_upsets_;
+    text += " (on a row with an upset)";
+  }
+  if (makes_ue && restorable) {
+    ++restorable_;
+    text += " (a queued write-back may restore it)";
+  }
   if (walking && shadow) {
     ++walk_upsets_;
+    if (makes_ue && !walk_rows) ++late_walk_upsets_;
     text += walk_rows ? " (walk still to read it)" : " (walk has read it)";
   }
   if (timed_active) text += " (after phase 8)";
@@ -321,12 +438,34 @@ void Stress::commit() {
   for (int w = 0; w < 9; ++w) {
     if (w == 0 || rng_() % 3 == 0) bench_.write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * w), params.word(w));
   }
+  dct::DctModel& model = bench_.model();
+  bool committable = model.shadow_free() && !model.spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL) &&
+                     !model.spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE);
+  if (wide_ && committable && model.uncorrectable_rows(shadow, false) == 0 && rng_() % 3 == 0) {
+    // three bits across the single bit of a slot hit two symbols and that bit
+    int table = pick(rng_, 0, 1);
+    int row = pick(rng_, 0, model.table_rows(table) - 1);
+    int sram, index;
+    model.table_location(table, shadow, row, sram, index);
+    int bit = 9 * pick(rng_, 0, 26) + 7;
+    if (clean(sram, index) && settled(sram, index)) {
+      for (int b = bit; b < bit + 3; ++b) bench_.flip(sram, index, b);
+      uncorrectable_.insert({sram, index});
+      log_.add("upset SRAM " + std::to_string(sram) + " row " + std::to_string(index) + " bits " +
+               std::to_string(bit) + " to " + std::to_string(bit + 2) + " before a COMMIT");
+      ++upsets_;
+    }
+  }
   bool ue = false;
-  uint32_t crc = bench_.model().walk_crc(shadow, ue);
+  uint32_t crc = model.walk_crc(shadow, ue);
   // A scrub read may find an uncorrectable shadow row before the walk does, in
   // a cycle the model does not know, so such a shadow waits for its clear.
-  // Rows made uncorrectable while the walk runs give the UE results.
-  if (ue) return;
+  // Rows made uncorrectable while the walk runs give the UE results. The wide
+  // run commits such a shadow when the scrubber can only reach the commit
+  // with the same UE result: the shadow is free, so W is C, C is away from
+  // the u = X + 4 of every scrub read, and no queued write-back may restore
+  // the row before the walk reads it.
+  if (ue && (!wide_ || !committable || model.uncorrectable_rows(shadow, true) > 0)) return;
   bool wrong = rng_() % 8 == 0;
   if (wrong) crc ^= 1u << pick(rng_, 0, 31);
   uint32_t orbit = bench_.read(DCT_REG_ORBIT);
@@ -336,7 +475,16 @@ void Stress::commit() {
   int ahead = choice == 0 ? 0 : choice <= 4 ? pick(rng_, 1, 2) : pick(rng_, 3, 12);
   bench_.write(DCT_REG_COMMIT_CRC, crc);
   bench_.write(DCT_REG_COMMIT_ORBIT, (orbit + static_cast<uint32_t>(ahead)) & 0xFFFFFF);
-  ApbSeen seen = bench_.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+  ApbSeen seen;
+  if (ue) {
+    // C in the cycle before a phase 8, four cycles from every X + 4
+    uint64_t access = bench_.model_base() + bench_.model().last_phase8() + 7;
+    while (access < bench_.cycle() + 2) access += 9;
+    seen = bench_.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+    if (!seen.slverr) ++ue_commits_;
+  } else {
+    seen = bench_.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+  }
   log_.add("COMMIT to orbit " + std::to_string(orbit) + " + " + std::to_string(ahead) + (wrong ? " wrong CRC" : "") +
            (ue ? " shadow uncorrectable" : "") + (seen.slverr ? " SLVERR" : ""));
   if (seen.slverr) return;
@@ -388,11 +536,11 @@ void Stress::spy() {
       uint32_t config = DCT_SPY_CONFIG_POST_COUNT(pick(rng_, 0, 63));
       if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_ERROR;
       if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_LOST;
-      if (uncorrectable_.empty() && rng_() % 3 == 0) {
+      if (uncorrectable_.empty() && !(wide_ && any_uncorrectable()) && rng_() % 3 == 0) {
         config |= DCT_SPY_CONFIG_TRIG_MEM_UE;
         ++ue_arms_;
       }
-      if ((!commit_pending_ || bench_.model().commit_walking()) && rng_() % 3 == 0) {
+      if ((!commit_pending_ || (!wide_ && bench_.model().commit_walking())) && rng_() % 3 == 0) {
         config |= DCT_SPY_CONFIG_TRIG_COMMIT_FAIL;
         ++fail_arms_;
       }
@@ -569,7 +717,7 @@ void Stress::run(int rounds, int resets) {
     bench_.run(static_cast<uint64_t>(pick(rng_, 0, 40)));
     bench_.read(static_cast<uint16_t>(DCT_REG_MON_LANE_CRC + 4 * pick(rng_, 0, dct::kMonWordCounters - 1)));
     poll();
-    if (round % 8 == 0) clean_uncorrectable();
+    if (round % (wide_ ? 24 : 8) == 0) clean_uncorrectable();
     log_.check();
   }
 
@@ -590,6 +738,13 @@ void Stress::run(int rounds, int resets) {
               plays_, orbit_writes_);
   std::printf("stress: commit results OK %d, MISMATCH %d, UE %d, PAST %d\n", results_[DCT_RESULT_OK],
               results_[DCT_RESULT_MISMATCH], results_[DCT_RESULT_UE], results_[DCT_RESULT_PAST]);
+  if (wide_) {
+    std::printf("stress: %d upsets on a row that held one, %d rows left uncorrectable until a queued write-back, %d "
+                "commits of a shadow with an uncorrectable row, %d rows made uncorrectable after the walk read them\n",
+                second_upsets_, restorable_, ue_commits_, late_walk_upsets_);
+    if (second_upsets_ == 0 || ue_commits_ == 0)
+      bench_.error("the wide run missed a second upset on a row or a commit of an uncorrectable shadow");
+  }
   if (bench_.frames_compared() == 0) bench_.error("no output frame was compared");
   if (swaps_ == 0 || commits_ == swaps_ || upsets_ == 0 || resets_ != resets || captures_ == 0 || plays_ == 0 ||
       orbit_writes_ == 0 || near_targets_ == 0)
@@ -597,7 +752,7 @@ void Stress::run(int rounds, int resets) {
                  "an ORBIT_LEN write or a target one or two orbits ahead");
 }
 
-void test_stress(Bench& bench) {
+void stress(Bench& bench, bool wide) {
   auto& rng = bench.rng();
   int core = bench.core();
   // physics, random occupancy and saturated crossings, mixed
@@ -616,9 +771,15 @@ void test_stress(Bench& bench) {
   Config config = random_config(rng, core);
   config.params.epoch = 0x01;
   configure(bench, config);
-  Stress stress(bench);
+  Stress stress(bench, wide);
   stress.run(crossings(bench, 400), 2);
 }
+
+void test_stress(Bench& bench) { stress(bench, false); }
+
+// Upsets of every shape in any row of either bank, also on rows that still
+// hold one, and commits of a shadow that holds an uncorrectable row
+void test_stress_wide(Bench& bench) { stress(bench, true); }
 
 // STOP in each cycle of the last played crossing L of a pass, from R_L + 2 to
 // R_L + 8, first without and then with LOOP. The end of the pass is decided in
@@ -701,6 +862,7 @@ void test_lane_run_bc0(Bench& bench) {
 }
 
 TestRegistration stress_test("top_stress", test_stress);
+TestRegistration stress_wide_test("top_stress_wide", test_stress_wide);
 TestRegistration spy_stop_last_test("top_spy_stop_last", test_spy_stop_last);
 TestRegistration lane_run_bc0_test("top_lane_run_bc0", test_lane_run_bc0);
 
