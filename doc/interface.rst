@@ -625,22 +625,61 @@ Reads, write-back and scrubbing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every datapath read is decoded in line with a fixed latency. A corrected row
-is used corrected and its corrected codeword is queued for write-back. Each
-SRAM position has one write-back register. Phase 8 of each crossing gives each
-position one maintenance access:
+is used corrected, and its corrected codeword is offered for write-back. Each
+SRAM position has one write-back register, shared by its two banks. Scrub
+reads offer their corrections in the same way. Reads through the maintenance
+decoder (see `Shadow-side access`_) offer nothing.
 
-1. a pending write-back, unless the previous phase 8 was a write-back and a
-   read is waiting;
-2. otherwise scrub reads and APB reads of a bank in use take turns.
+A read issued in cycle I sees the SRAM content of the edge of I. A write or
+an upset before that edge is seen by the read, and a later one is not, even
+though the decoded row and its events only come later (see `Events`_).
 
-Scrub reads walk the rows of the position, alternating banks from one scrub to
-the next. A correction is dropped when the write-back register is full, except
-that a correction of another row replaces a pending correction of the row that
-was written back last. A correction is also dropped when its SRAM received
-any write after the correcting read was issued. Dropped corrections are found
-again by a later read. With continuous APB reads of a bank in use, every row
-of both banks of a position is scrubbed at least once every
+Every position makes one maintenance access in the first cycle X of each
+phase 8. A phase 8 that is held longer at lock still gives one access. The
+phase 8 that lasts from reset to cycle D gives none, so the first access
+after reset is made in cycle ``D + 9``. Each position takes the first of
+these that applies:
+
+1. a write-back, when the register holds a correction and the position's
+   access in the previous phase 8 was not a write-back;
+2. an APB read of a bank in use that waits for this position, when the
+   position's last read in phase 8 was a scrub read;
+3. a scrub read.
+
+So a write-back takes at most every other phase 8, and in the other phase 8s
+a waiting APB read and the scrubber take turns. The scrubber has the turn
+after reset, so the first read after reset is a scrub read whether or not an
+APB read waits. When no APB read waits, the scrubber reads and the next read
+is offered to APB again. Scrub reads visit the rows of a position in the
+order given in `Memory counts`_. With continuous APB reads of a bank in use,
+every row of both banks of a position is scrubbed at least once every
 ``4 * 2 * rows`` crossings (rows = 8 for CAL, ``CORE*4`` for JET).
+
+A datapath or scrub read issued in cycle I offers its correction in cycle
+``I + 4``. The offer is dropped when its SRAM is written in any of the cycles
+``I + 1`` to ``I + 4``, by a write-back, a read-modify-write or a row or bank
+clear, because that write may be newer than the corrected data. Otherwise the
+register takes the offer when it is empty, when its content is written back
+or discarded in cycle ``I + 4``, or when it holds a correction of the row
+(bank and SRAM row) that the position wrote back last and the offer is of
+another row, which then replaces it. Any other offer is dropped. A correction
+in the register is discarded when its SRAM receives a read-modify-write, row
+clear or bank clear write. Unless it is replaced or discarded first, a
+correction taken in cycle ``I + 4`` is written back in the first phase 8
+after that cycle that gives a write-back.
+
+Together these rules drop every correction whose read was issued before a
+write to the same SRAM. After a write-back, a correction of the same row can only
+come from a read issued after it, that is, from an upset that came later. A
+dropped correction is found again by a later read.
+
+For example, the CAL read of SRAM row 2 in cycle ``P0 + 2`` offers in
+``P0 + 6``. If the register takes it, it is written back in the phase 8 at
+``P0 + 8``, or at ``P0 + 17`` when the phase 8 before ``P0 + 8`` was a
+write-back. The reads of rows 4 to 7 offer in ``P0 + 8`` to ``P0 + 11``. When
+the phase 8 at ``P0 + 8`` writes back a row of the same SRAM, all four are
+dropped. Otherwise a correction taken from them is written back at
+``P0 + 17`` at the earliest.
 
 Shadow-side access
 ~~~~~~~~~~~~~~~~~~
@@ -653,17 +692,49 @@ positions. The rules below were settled with the protocol model (see
 - Whether a bank is in use is checked in the cycle an access is issued, not
   when the APB transfer started. A read that finds its bank active or
   draining after a swap is served in phase 8 instead.
-- A pending write-back is discarded when its SRAM receives any other write
-  (read-modify-write, row or bank clear) first. Together with the rule for
-  corrections still in the decoder, any write to an SRAM drops every
-  correction read from that SRAM before the write.
 - Corrections found by the maintenance decoder are not queued for write-back.
 - The walk holds the table request port until it has read every row, so a
   table transfer that arrives during a walk waits for it. A new commit starts
   its walk from the first row. The cycles are given in `Walk timing`_.
-- The scrubber always has a row to read, so a write-back takes at most every
-  other phase 8. An APB read of a bank in use is served by the fourth phase 8
-  after it is issued at the latest.
+
+An APB table transfer with access cycle A reaches the table port in cycle
+``A + 3`` when no walk or other request holds the port. It then uses the
+SRAM in the cycles below, where a data cycle is a cycle of phases 0 to 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - SRAM access
+     - ``pready``
+   * - read of a bank not in use
+     - read in I, the first data cycle from ``A + 3``
+     - ``I + 6``
+   * - read of a bank in use
+     - read in X, the first cycle of the first phase 8 from ``A + 3`` that
+       gives the read its position's access
+     - ``X + 6``
+   * - write
+     - the old row read in I as for a read of a bank not in use, then the
+       updated row written in W, the first data cycle from ``I + 5``
+     - ``W + 2``, or ``I + 6`` with SLVERR and no write when the old row is
+       uncorrectable
+   * - TABLE_CLEAR with ROW
+     - written in W, the first data cycle from ``A + 3``
+     - ``W + 2``
+   * - TABLE_CLEAR with BANK
+     - SRAM row j of every SRAM of the bank written in data cycle j,
+       counting the first data cycle from ``A + 3`` as 0, for j = 0 to
+       ``CORE*4 - 1`` (CAL SRAMs are written in rows 0 to 7 only)
+     - two cycles after the last write
+
+For example, an APB read of the active CAL bank with access cycle ``P0 + 5``
+can be served in the phase 8 at ``P0 + 8`` and then completes in
+``P0 + 14``. With access cycle ``P0 + 6`` it waits at least for the phase 8 at
+``P0 + 17``. Such a read is served by the third phase 8 from ``A + 3`` at the
+latest. It waits that long when the previous phase 8 read of its position
+was an APB read, so that the scrubber takes the first of them and a
+write-back the second.
 
 Registers
 ---------
@@ -1680,6 +1751,9 @@ position), and every counter adds all of them.
      - a correction dropped at its offer
      - ``I + 6`` of the read that found it
    * - table memory
+     - a pending correction replaced by the offer of another row
+     - ``I + 6`` of the read that made the offer
+   * - table memory
      - a pending write-back discarded by a write to its SRAM
      - ``W + 2``, where W is the cycle of that write
    * - configuration
@@ -1702,9 +1776,9 @@ jet ends up valid. JET position p (the slots with core eta below ``CORE/2``
 for p = 0) reads the seed of block row b and block column c in cycle ``P0 +
 27 + (CORE/8)*b + c % (CORE/8)``, where block row and column are core phi / 4
 and core eta / 4. Scrub reads and APB reads of a bank in use are issued in
-the first cycle of a phase 8, and a phase 8 that is held longer at lock still
-gives one access. For an APB table read, E is the cycle in which ``pready``
-of that transfer is high. A table write refused before it reaches the table
+the first cycle of a phase 8 (see `Reads, write-back and scrubbing`_). For
+an APB table read, E is the cycle in which ``pready`` of that transfer is
+high. A table write refused before it reaches the table
 (bank active, draining or locked) reads nothing. The checksum walk reads
 every row of both shadow tables once, in the cycles ``I_k`` of `Walk
 timing`_, also after an uncorrectable row and also when the commit has already failed for another reason. Every event that belongs to an APB transfer (the
