@@ -69,6 +69,7 @@ constexpr int kSramCalB = 32;
 constexpr int kSramJetA = 64;
 constexpr int kSramJetB = 96;
 constexpr int kSramDepth = 64;
+constexpr uint64_t kRowChangeKeep = 32;  // cycles of row history, past the longest APB table read
 
 struct Params {
   uint32_t epoch = 0x00;
@@ -241,6 +242,8 @@ class DctModel {
 
   // Table rows as the APB and the datapath see them
   bool table_row_data(int table, int bank, int row, Row& data, bool& corrected) const;
+  // an APB read of a table row sees the SRAM as it was in the cycle the read was issued
+  bool table_row_read(int table, int bank, int row, uint64_t issue, Row& data) const;
   void table_row_write(int table, int bank, int row, const Row& data);
   int table_rows(int table) const { return table == 0 ? cal_rows_ : jet_rows_; }
   void table_location(int table, int bank, int row, int& sram, int& sram_row) const;
@@ -373,7 +376,10 @@ class DctModel {
   void mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge);
   void mon_spy_event(int bit, uint64_t shown);
   void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge);
-  int mon_table_row(uint16_t addr, int& sram, int& index) const;
+  int mon_table_row(uint16_t addr, uint64_t issue, int& sram, int& index) const;
+  void note_row_change(int sram, int row);
+  const Row& row_at_issue(int sram, int row, uint64_t issue) const;
+  uint64_t table_read_issue(bool write) const;
   bool mon_clear_target(uint32_t value, int& sram, int& index) const;
   static int addr_table(uint16_t addr);
   static int addr_bank(uint16_t addr);
@@ -491,6 +497,7 @@ class DctModel {
   MonModel mon_;
   uint64_t apb_access_ = 0;
   bool apb_access_known_ = false;
+  uint64_t transfer_access_ = 0;  // access cycle of the transfer now completing
   int previous_phase_ = 8;
   uint64_t last_phase8_ = 0;
   uint64_t pending_since_ = 0;  // acceptance of the pending commit or rollback
@@ -504,6 +511,12 @@ class DctModel {
   std::map<std::pair<int, int>, uint64_t> awaiting_since_;
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
   std::map<std::pair<int, int>, uint64_t> flip_cycles_;
+  // content of a row before each upset or write-back of the last few cycles
+  struct RowChange {
+    uint64_t cycle;
+    Row before;
+  };
+  std::map<std::pair<int, int>, std::vector<RowChange>> row_changes_;
   mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed
   // spy
   std::array<int, kMaxLanes> present_tap_{};

@@ -100,6 +100,46 @@ bool DctModel::table_row_data(int table, int bank, int row, Row& data, bool& cor
   return status != codec::Status::kUncorrectable;
 }
 
+bool DctModel::table_row_read(int table, int bank, int row, uint64_t issue, Row& data) const {
+  int sram, index;
+  table_location(table, bank, row, sram, index);
+  Row fixed;
+  return codec::decode(row_at_issue(sram, index, issue), data, fixed) != codec::Status::kUncorrectable;
+}
+
+// A change stamped c (an upset injected before the edge of c, or a write-back
+// seen in c, one cycle after its phase 8) is seen by a read issued in c or later.
+void DctModel::note_row_change(int sram, int row) {
+  std::vector<RowChange>& changes = row_changes_[{sram, row}];
+  while (!changes.empty() && changes.front().cycle + kRowChangeKeep < now_) changes.erase(changes.begin());
+  if (!changes.empty() && changes.back().cycle == now_) return;
+  changes.push_back({now_, sram_row(sram, row)});
+}
+
+const Row& DctModel::row_at_issue(int sram, int row, uint64_t issue) const {
+  auto found = row_changes_.find({sram, row});
+  if (found != row_changes_.end()) {
+    for (const RowChange& change : found->second) {
+      if (change.cycle > issue) return change.before;
+    }
+  }
+  return sram_row(sram, row);
+}
+
+// Issue cycle of the row read of an APB table transfer whose pready is in the
+// cycle before now. A read has pready in I + 6. A write has it two cycles
+// after its write W, the first data cycle from I + 5, so I is W - 6 when W - 1
+// is a phase 8 and the request reached the port by then, and W - 5 otherwise.
+uint64_t DctModel::table_read_issue(bool write) const {
+  uint64_t ready = before(now_, 1);
+  if (!write) return before(ready, 6);
+  uint64_t written = before(ready, 2);
+  uint64_t access = std::max(transfer_access_, before(port_free_, 1));
+  const std::vector<uint64_t>& starts = mon_.phase8_starts();
+  bool phase8 = std::find(starts.begin(), starts.end(), before(written, 1)) != starts.end();
+  return phase8 && access + 3 <= before(written, 6) ? before(written, 6) : before(written, 5);
+}
+
 void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);
@@ -140,6 +180,7 @@ void DctModel::flip(int sram, int row, int bit) {
     if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kClean)
       clean_rows_[{sram, row}] = sram_row(sram, row);
   }
+  note_row_change(sram, row);
   codec::flip_bit(sram_row(sram, row), bit);
   upset_[sram][row] = true;
   mon_flip(sram, row);
@@ -201,6 +242,7 @@ Row DctModel::physical_row(int sram, int row) const {
 
 void DctModel::repair(int sram, int row) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return;
+  note_row_change(sram, row);
   Row data, fixed;
   if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
     auto remembered = clean_rows_.find({sram, row});
@@ -840,9 +882,8 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
   if (word == 7 || row >= table_rows(table)) return error_response();
 
   Row row_data;
-  bool corrected = false;
   if (!write) {
-    if (!table_row_data(table, bank, row, row_data, corrected)) {
+    if (!table_row_read(table, bank, row, table_read_issue(false), row_data)) {
       // E of the read is its pready, and a shadow row reaches the commit a cycle earlier
       uint64_t edge = before(now_, 1);
       spy_source_event(DCT_SPY_CONFIG_TRIG_MEM_UE, edge);
@@ -856,7 +897,7 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
 
   ApbResult result = shadow_write_check(bank, seen_slverr);
   if (result.slverr) return result;
-  if (!table_row_data(table, bank, row, row_data, corrected)) {
+  if (!table_row_read(table, bank, row, table_read_issue(true), row_data)) {
     // the read of a read-modify-write has its event cycle at or before pready only
     if (spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE))
       note_problem("a table write met an uncorrectable row with the MEM_UE trigger enabled");

@@ -92,6 +92,7 @@ void DctModel::reset() {
   last_phase8_ = 0;
   awaiting_.clear();
   clean_rows_.clear();
+  row_changes_.clear();
   repaired_at_.clear();
   awaiting_since_.clear();
   mon_reset();

@@ -470,6 +470,7 @@ void DctModel::mon_reset() {
   mon_.reset(lanes_count_, jet_rows_per_position_);
   apb_access_ = 0;
   apb_access_known_ = false;
+  transfer_access_ = 0;
   pending_losses_.clear();
   cal_sweeps_.clear();
   jet_issues_.clear();
@@ -828,6 +829,7 @@ ApbResult DctModel::apb_read(uint16_t addr) {
   uint64_t edge = before(now_, 1);
   uint64_t access = access_cycle(edge);
   apb_access_known_ = false;
+  transfer_access_ = access;
   ApbResult result;
   if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) {
     clear_done();
@@ -844,6 +846,7 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
   uint64_t edge = before(now_, 1);
   uint64_t access = access_cycle(edge);
   apb_access_known_ = false;
+  transfer_access_ = access;
   ApbResult result;
   if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) {
     clear_done();
@@ -853,7 +856,7 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
     // the row as the read-modify-write finds it, before the write changes it
     int sram = -1, index = -1;
     codec::Status status = codec::Status::kClean;
-    if (table) status = static_cast<codec::Status>(mon_table_row(addr, sram, index));
+    if (table) status = static_cast<codec::Status>(mon_table_row(addr, table_read_issue(true), sram, index));
     uint64_t changed = config_changed_;
     bool clear_row = false;
     int clear_sram = -1, clear_index = -1;
@@ -912,7 +915,7 @@ void DctModel::mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edg
 int DctModel::addr_table(uint16_t addr) { return ((addr - DCT_WIN_CAL_A) / 0x2000) & 1; }
 int DctModel::addr_bank(uint16_t addr) { return ((addr - DCT_WIN_CAL_A) / 0x2000) >> 1; }
 
-int DctModel::mon_table_row(uint16_t addr, int& sram, int& index) const {
+int DctModel::mon_table_row(uint16_t addr, uint64_t issue, int& sram, int& index) const {
   sram = index = -1;
   int table = addr_table(addr);
   int offset = (addr - DCT_WIN_CAL_A) % 0x2000;
@@ -920,7 +923,7 @@ int DctModel::mon_table_row(uint16_t addr, int& sram, int& index) const {
   if ((offset % 32) / 4 == 7 || row >= table_rows(table)) return 0;
   table_location(table, addr_bank(addr), row, sram, index);
   Row data, fixed;
-  return static_cast<int>(codec::decode(sram_row(sram, index), data, fixed));
+  return static_cast<int>(codec::decode(row_at_issue(sram, index, issue), data, fixed));
 }
 
 bool DctModel::mon_clear_target(uint32_t value, int& sram, int& index) const {
@@ -940,7 +943,7 @@ void DctModel::mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint
   (void)data;
   if (addr < DCT_WIN_CAL_A || addr >= 0xC000u) return;
   int sram, index;
-  codec::Status status = static_cast<codec::Status>(mon_table_row(addr, sram, index));
+  codec::Status status = static_cast<codec::Status>(mon_table_row(addr, table_read_issue(false), sram, index));
   if (sram < 0) return;
   int bank = addr_bank(addr);
   if (status != codec::Status::kClean)

@@ -768,6 +768,8 @@ void test_repair_and_scrub() {
   bench.model.table_location(1, shadow, 9, sram, row);
   bench.model.flip(sram, row, 0);
   bench.model.flip(sram, row, 100);
+  // a table write reads its row several cycles before pready, so it must come after the upset
+  bench.run(9);
   uint16_t address = static_cast<uint16_t>(DCT_WIN_JET(shadow) + 32 * 9);
   check(bench.write(address, 5).slverr, "repair: write to an uncorrectable row refused");
   check(bench.commit(0, 2), "repair: COMMIT accepted");

@@ -580,7 +580,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open. The specification does not fix which phase 8 each scrub read takes (see the test plan, Monitor counters and interrupt), so the model does not time the scrubber. `top_stress_wide` places upsets of every shape in any row of either bank, also on rows still waiting for their write-back, and commits shadows that hold an uncorrectable row, but while a MEM_UE trigger waits a 3-bit upset still goes only into active CAL rows right after a phase 8, a row the walk has already read is made uncorrectable only when the walk has met another one, and no new upset goes into a row in the three crossings after its write-back |
-| `top_stress_wide_s4` fails | MEM_CORR of CAL bank A for the APB kind (0x268) reads 3 where the model expects 2 from cycle 10185 on, and later 4 for 3; frames, latency and every other register match. Whether the model or the design is wrong is not decided yet |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
