@@ -90,10 +90,12 @@ and output headers. A monitor read is then predicted for the value of cycle
 ``t + 1``, a MON_CLEAR or W1C cuts at ``t - 1``, and the testbench compares
 ``irq`` with the model in every cycle.
 
-One time is left open by the specification, and there the model gives a
-range instead of a value: which phase 8 the scrubber uses for a given row (it
-knows only that each row of a position is read once in ``2 * rows`` scrub
-reads, and the ``4 * 2 * rows`` bound). A counter read is accepted
+One time is not followed by the model, and there it gives a range instead
+of a value: which phase 8 the scrubber uses for a given row. The
+specification fixes it, but only through the write-back register of every
+position, which the model does not keep. The model knows that each row of a
+position is read once in ``2 * rows`` scrub reads, and the ``4 * 2 * rows``
+bound. A counter read is accepted
 inside the range, and a status bit or ``irq`` that may or may not be set is
 not compared in that cycle. The tests are built so that the counts they
 assert are fixed anyway. For example, a row read by the scrubber is read
@@ -126,18 +128,18 @@ placed from three cycles before to one cycle after the cycle in which
 SPY_STATUS shows the change, because the specification gives the latter but
 not the strobe's own cycle.
 
-The scrubber's schedule stays unknown to the model, so a stimulus whose
+The scrubber's schedule is not followed by the model, so a stimulus whose
 outcome depends on which read finds an uncorrectable row first is kept out of
-the checks that depend on it. The specification gives the scrubber's order
-over rows and banks and the event cycle of a scrub read, but not enough to
-place every scrub read in a given phase 8. It leaves open from which phase 8
-on a correction offered in ``I + 6`` can be written back, how the turn
-between scrub reads and APB reads of a bank in use starts after reset and
-whether it moves when only one of them waits, how many cycles before a phase
-8 such an APB read must be issued to take it, whether a write-back counts as
-a write for the rule that drops corrections read before a write, in which
-cycle a read-modify-write or each row of a clear writes its SRAM, and whether
-the phase 8 that is held until cycle D after reset gives a scrub read. An armed commit that meets an uncorrectable
+the checks that depend on it. The specification (Reads, write-back and
+scrubbing) fixes that schedule: each position takes a write-back when its
+register holds a correction and its previous phase 8 access was not a
+write-back, otherwise an APB read of a bank in use and a scrub read take
+turns, the scrubber first after reset, and the scrub reads visit the rows in
+the order of Memory counts. Which phase 8s are write-backs follows from the
+offers of every datapath and scrub read and the rules that take or drop
+them, and the model counts those offers without keeping the register. Where
+that matters, the model gives a range or notes a problem, as for a COMMIT
+below. An armed commit that meets an uncorrectable
 shadow row is still followed with both outcomes until CFG_STATUS settles it.
 The model fails the test when an uncorrectable datapath read that it cannot
 time meets an armed MEM_UE trigger, or when a commit fails at an unknown
@@ -175,7 +177,8 @@ rows are read up to 35 cycles after the phase 0 at which the model builds
 the frame. A commit also goes ahead while its shadow holds an uncorrectable
 row, with the COMMIT write placed so that its C is four cycles from every
 ``X + 4``, the shadow not in use and no queued write-back able to restore
-the row. The walk finds the row and the result is UE, but a scrub read that
+the row. Only a scrub read in ``C - 4`` could then fail the commit before its
+walk, and the model notes a problem for a COMMIT with C in that cycle. The walk finds the row and the result is UE, but a scrub read that
 finds it again may show the result anywhere from ``I_L + 6`` to Q, so BUSY,
 ARMED and RESULT are left open there and the result count is a range. The
 same window applies in ``top_stress`` when a 3-bit upset lands in a row the

@@ -780,16 +780,17 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
       bool commit_pending = commit_ != CommitState::kIdle;
       if (command == DCT_CFG_CTRL_COMMIT) {
         if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
-        // A scrub read may find an uncorrectable shadow row in u from C to W,
-        // in a cycle the model does not know. With W = C that is only a scrub
-        // read in C - 4.
+        // A scrub read that finds an uncorrectable shadow row with u from C to
+        // W fails the commit before its walk. The model does not follow the
+        // scrub pointer, so with W = C it cannot tell whether the phase 8 at
+        // C - 4 scrubbed such a row. Any other scrub read gives UE at Q or in
+        // the open window after the walk, which the model covers.
         if (uncorrectable_rows(1 - bank_.active, false) > 0) {
           if (shadow_in_use(edge))
             note_problem("a COMMIT with an uncorrectable shadow row while the shadow is in use");
-          for (uint64_t start : mon_.phase8_starts()) {
-            if (start + 2 <= edge && edge <= start + 7)
-              note_problem("a COMMIT with an uncorrectable shadow row whose C is near a scrub read's u");
-          }
+          const std::vector<uint64_t>& starts = mon_.phase8_starts();
+          if (edge >= 4 && std::find(starts.begin(), starts.end(), edge - 4) != starts.end())
+            note_problem("a COMMIT with an uncorrectable shadow row whose C is a scrub read's u");
           if (uncorrectable_rows(1 - bank_.active, true) > 0)
             note_problem("a COMMIT while a shadow row is uncorrectable until its queued write-back");
         }
