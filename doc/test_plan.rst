@@ -156,9 +156,9 @@ holds an uncorrectable row. While a capture waits for a MEM_UE trigger, 3-bit
 upsets go only into active CAL rows 3 to 7, in the cycle after a phase 8, so
 that the datapath read of that crossing finds them first. The MEM_UE source
 is armed only when no uncorrectable row is left, and the commit-fail source
-only with no commit pending or while its walk runs. A correctable row gets
-no new upset in the three crossings after its write-back, because a
-correction read before that write-back may still be written back over it.
+only with no commit pending or while its walk runs. A row may be upset
+again from the cycle after its write-back was seen, because a write-back
+drops every correction read before it.
 Resets are released so
 that the post-reset clear ends in mid-orbit, because the first cycle of BC0
 search after the clear is still being settled. ORBIT_LEN is written in

@@ -115,12 +115,12 @@ bool Stress::clean(int sram, int row) const {
   return true;
 }
 
-// A write-back of a correction read before the row's last write-back can
-// still come up to two phase 8s after it, so a row rewritten in the last
-// three crossings gets no new upset.
+// A write-back drops every correction read before it, so a row may be upset
+// again once its write-back has landed. The cycle in which the testbench saw
+// it is skipped to keep the upset clear of that write's edge.
 bool Stress::settled(int sram, int row) const {
   uint64_t repaired = bench_.model().repaired_at(sram, row);
-  return repaired == 0 || bench_.model().now() > repaired + 27;
+  return repaired == 0 || bench_.model().now() > repaired;
 }
 
 // Flipping these bits keeps a row that waits for its write-back within what
