@@ -580,7 +580,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open. The specification fixes which phase 8 each scrub read takes only through the write-back register of every position, which the model does not keep, so the model does not time the scrubber (see the test plan, Monitor counters and interrupt). `top_stress_wide` places upsets of every shape in any row of either bank, also on rows still waiting for their write-back, and commits shadows that hold an uncorrectable row with C never four cycles after a phase 8, but while a MEM_UE trigger waits a 3-bit upset still goes only into active CAL rows right after a phase 8, and a row the walk has already read is made uncorrectable only when the walk has met another one |
-| `top_stress_wide_s5` fails | a SPY_CTRL STOP in cycle 17792, during a capture armed with the lane-error and lane-lost sources, is accepted by the design, while the model has already ended that capture and expects SLVERR, so MON_SLVERR later reads one below the model. Frames, latency and the memory counts match. The seed reaches this since a row may be upset again right after its write-back, and it passed with the earlier wait of three crossings. Whether the model or the design is wrong is not decided yet |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
