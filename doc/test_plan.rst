@@ -90,10 +90,12 @@ and output headers. A monitor read is then predicted for the value of cycle
 ``t + 1``, a MON_CLEAR or W1C cuts at ``t - 1``, and the testbench compares
 ``irq`` with the model in every cycle.
 
-One time is left open by the specification, and there the model gives a
-range instead of a value: which phase 8 the scrubber uses for a given row (it
-knows only that each row of a position is read once in ``2 * rows`` scrub
-reads, and the ``4 * 2 * rows`` bound). A counter read is accepted
+One time is not followed by the model, and there it gives a range instead
+of a value: which phase 8 the scrubber uses for a given row. The
+specification fixes it, but only through the write-back register of every
+position, which the model does not keep. The model knows that each row of a
+position is read once in ``2 * rows`` scrub reads, and the ``4 * 2 * rows``
+bound. A counter read is accepted
 inside the range, and a status bit or ``irq`` that may or may not be set is
 not compared in that cycle. The tests are built so that the counts they
 assert are fixed anyway. For example, a row read by the scrubber is read
@@ -126,9 +128,18 @@ placed from three cycles before to one cycle after the cycle in which
 SPY_STATUS shows the change, because the specification gives the latter but
 not the strobe's own cycle.
 
-The scrubber's schedule stays unknown to the model, so a stimulus whose
+The scrubber's schedule is not followed by the model, so a stimulus whose
 outcome depends on which read finds an uncorrectable row first is kept out of
-the checks that depend on it. An armed commit that meets an uncorrectable
+the checks that depend on it. The specification (Reads, write-back and
+scrubbing) fixes that schedule: each position takes a write-back when its
+register holds a correction and its previous phase 8 access was not a
+write-back, otherwise an APB read of a bank in use and a scrub read take
+turns, the scrubber first after reset, and the scrub reads visit the rows in
+the order of Memory counts. Which phase 8s are write-backs follows from the
+offers of every datapath and scrub read and the rules that take or drop
+them, and the model counts those offers without keeping the register. Where
+that matters, the model gives a range or notes a problem, as for a COMMIT
+below. An armed commit that meets an uncorrectable
 shadow row is still followed with both outcomes until CFG_STATUS settles it.
 The model fails the test when an uncorrectable datapath read that it cannot
 time meets an armed MEM_UE trigger, or when a commit fails at an unknown
@@ -145,11 +156,37 @@ holds an uncorrectable row. While a capture waits for a MEM_UE trigger, 3-bit
 upsets go only into active CAL rows 3 to 7, in the cycle after a phase 8, so
 that the datapath read of that crossing finds them first. The MEM_UE source
 is armed only when no uncorrectable row is left, and the commit-fail source
-only with no commit pending or while its walk runs. Resets are released so
+only with no commit pending or while its walk runs. A row may be upset
+again from the cycle after its write-back was seen, because a write-back
+drops every correction read before it.
+Resets are released so
 that the post-reset clear ends in mid-orbit, because the first cycle of BC0
 search after the clear is still being settled. ORBIT_LEN is written in
 mid-traffic with a random access cycle, and the lanes switch to the new length
 on the crossing the link timing rule gives.
+
+``top_stress_wide`` runs the same rounds with three limits lifted. Upsets
+of every shape go into any row of either bank while no MEM_UE or commit-fail
+trigger waits, and a third of them are aimed at rows that still wait for
+their write-back. Such a second upset keeps the row within two symbols and
+two single bits of its clean codeword, so every correction still restores
+that codeword, and the model keeps watching a row that turned uncorrectable
+while a correction of it may be queued. A crossing in flight when such a row
+is restored gets the restored outcome as a second accepted one, because JET
+rows are read up to 35 cycles after the phase 0 at which the model builds
+the frame. A commit also goes ahead while its shadow holds an uncorrectable
+row, with the COMMIT write placed so that its C is four cycles from every
+``X + 4``, the shadow not in use and no queued write-back able to restore
+the row. Only a scrub read in ``C - 4`` could then fail the commit before its
+walk, and the model notes a problem for a COMMIT with C in that cycle. The walk finds the row and the result is UE, but a scrub read that
+finds it again may show the result anywhere from ``I_L + 6`` to Q, so BUSY,
+ARMED and RESULT are left open there and the result count is a range. The
+same window applies in ``top_stress`` when a 3-bit upset lands in a row the
+walk has still to read. Uncorrectable rows are cleared every 24 rounds
+instead of every 8. Still kept out are a row made uncorrectable after the
+walk read it while the walk has met no other one, a row that a queued
+write-back may restore in the shadow of a running walk, and 3-bit upsets
+outside the timed CAL rows while a MEM_UE trigger waits.
 
 The monitor tests run on the full, lite and CORE 8 builds with the seeds of
 ``dv/tests.list`` (``mon_irq``, ``mon_commit``, ``mon_slverr``, ``mon_reset``,
@@ -658,6 +695,14 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        and ``irq`` are compared with the model, and latency is counted by the
        testbench. The test prints the last 24 actions before an error
      - none
+     - CORE 8
+   * - ``top_stress_wide``
+     - ``top_stress`` with upsets in any row of either bank, second upsets on
+       rows that wait for their write-back (some left uncorrectable until it
+       comes), and commits of a shadow that holds an uncorrectable row. The
+       test prints how many of each it placed and fails when a run has no
+       second upset or no such commit
+     - seed 4, see the known issues of the README
      - CORE 8
    * - ``top_spy_stop_last``
      - STOP with access cycle ``R_L + 2`` to ``R_L + 8`` of the only played

@@ -69,6 +69,7 @@ constexpr int kSramCalB = 32;
 constexpr int kSramJetA = 64;
 constexpr int kSramJetB = 96;
 constexpr int kSramDepth = 64;
+constexpr uint64_t kRowChangeKeep = 32;  // cycles of row history, past the longest APB table read
 
 struct Params {
   uint32_t epoch = 0x00;
@@ -153,6 +154,14 @@ class DctModel {
   // the model found with events it cannot time
   bool walk_will_read(int sram, int row) const;
   bool commit_walking() const { return commit_ == CommitState::kWalking; }
+  // the walk of the pending commit has met an uncorrectable row, so its result is UE
+  bool commit_ue_certain() const;
+  // a UE result that a scrub read may show before the check cycle is not yet shown for certain
+  bool commit_result_open() const { return ue_window_ && now_ <= ue_late_ + 1; }
+  // rows of a bank that are uncorrectable now, and of them those that a
+  // queued write-back may still restore
+  int uncorrectable_rows(int bank, bool restorable_only) const;
+  bool shadow_free() const { return !shadow_in_use(now_); }
   // an armed capture waits for a trigger from this SPY_CONFIG source
   bool spy_source_open(uint32_t enable) const;
   const std::string& model_problem() const { return model_problem_; }
@@ -177,6 +186,11 @@ class DctModel {
   MonRange mon_counter(int id) const;
   std::vector<std::pair<int, int>> rows_awaiting_repair() const;
   void repair_seen(int sram, int row);
+  // cycle of the last write-back the harness saw rewrite this row
+  uint64_t repaired_at(int sram, int row) const {
+    auto found = repaired_at_.find({sram, row});
+    return found == repaired_at_.end() ? 0 : found->second;
+  }
   void mon_status_event(int bit, uint64_t early, uint64_t late, bool optional = false);
   int phase() const { return phase_; }
   uint64_t last_phase8() const { return last_phase8_; }
@@ -228,6 +242,8 @@ class DctModel {
 
   // Table rows as the APB and the datapath see them
   bool table_row_data(int table, int bank, int row, Row& data, bool& corrected) const;
+  // an APB read of a table row sees the SRAM as it was in the cycle the read was issued
+  bool table_row_read(int table, int bank, int row, uint64_t issue, Row& data) const;
   void table_row_write(int table, int bank, int row, const Row& data);
   int table_rows(int table) const { return table == 0 ? cal_rows_ : jet_rows_; }
   void table_location(int table, int bank, int row, int& sram, int& sram_row) const;
@@ -328,6 +344,7 @@ class DctModel {
   void walk_read(WalkRun& walk);
   void walk_check(WalkRun& walk);
   void shadow_ue_found(uint64_t u);
+  void open_ue_window(const WalkRun& walk);
   void spy_source_event(uint32_t enable, uint64_t cycle);
   void note_problem(const std::string& text) {
     if (model_problem_.empty()) model_problem_ = text;
@@ -359,7 +376,10 @@ class DctModel {
   void mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge);
   void mon_spy_event(int bit, uint64_t shown);
   void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge);
-  int mon_table_row(uint16_t addr, int& sram, int& index) const;
+  int mon_table_row(uint16_t addr, uint64_t issue, int& sram, int& index) const;
+  void note_row_change(int sram, int row);
+  const Row& row_at_issue(int sram, int row, uint64_t issue) const;
+  uint64_t table_read_issue(bool write) const;
   bool mon_clear_target(uint32_t value, int& sram, int& index) const;
   static int addr_table(uint16_t addr);
   static int addr_bank(uint16_t addr);
@@ -460,6 +480,10 @@ class DctModel {
   uint32_t commit_accept_orbit_ = 0;
   bool commit_uncertain_ = false;
   bool commit_doomed_ = false;
+  // a UE result shown somewhere from ue_early_ to ue_late_
+  bool ue_window_ = false;
+  uint64_t ue_early_ = 0;
+  uint64_t ue_late_ = 0;
   uint64_t config_changed_ = 0;
 
   // physical rows of every SRAM, and rows waiting for repair
@@ -473,6 +497,7 @@ class DctModel {
   MonModel mon_;
   uint64_t apb_access_ = 0;
   bool apb_access_known_ = false;
+  uint64_t transfer_access_ = 0;  // access cycle of the transfer now completing
   int previous_phase_ = 8;
   uint64_t last_phase8_ = 0;
   uint64_t pending_since_ = 0;  // acceptance of the pending commit or rollback
@@ -480,8 +505,18 @@ class DctModel {
   std::deque<CalSweep> cal_sweeps_;
   std::vector<JetIssue> jet_issues_;
   std::set<std::pair<int, int>> awaiting_;
+  // codeword of every upset row as it was before its first upset
+  std::map<std::pair<int, int>, Row> clean_rows_;
+  std::map<std::pair<int, int>, uint64_t> repaired_at_;
+  std::map<std::pair<int, int>, uint64_t> awaiting_since_;
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
   std::map<std::pair<int, int>, uint64_t> flip_cycles_;
+  // content of a row before each upset or write-back of the last few cycles
+  struct RowChange {
+    uint64_t cycle;
+    Row before;
+  };
+  std::map<std::pair<int, int>, std::vector<RowChange>> row_changes_;
   mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed
   // spy
   std::array<int, kMaxLanes> present_tap_{};

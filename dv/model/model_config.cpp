@@ -100,11 +100,52 @@ bool DctModel::table_row_data(int table, int bank, int row, Row& data, bool& cor
   return status != codec::Status::kUncorrectable;
 }
 
+bool DctModel::table_row_read(int table, int bank, int row, uint64_t issue, Row& data) const {
+  int sram, index;
+  table_location(table, bank, row, sram, index);
+  Row fixed;
+  return codec::decode(row_at_issue(sram, index, issue), data, fixed) != codec::Status::kUncorrectable;
+}
+
+// A change stamped c (an upset injected before the edge of c, or a write-back
+// seen in c, one cycle after its phase 8) is seen by a read issued in c or later.
+void DctModel::note_row_change(int sram, int row) {
+  std::vector<RowChange>& changes = row_changes_[{sram, row}];
+  while (!changes.empty() && changes.front().cycle + kRowChangeKeep < now_) changes.erase(changes.begin());
+  if (!changes.empty() && changes.back().cycle == now_) return;
+  changes.push_back({now_, sram_row(sram, row)});
+}
+
+const Row& DctModel::row_at_issue(int sram, int row, uint64_t issue) const {
+  auto found = row_changes_.find({sram, row});
+  if (found != row_changes_.end()) {
+    for (const RowChange& change : found->second) {
+      if (change.cycle > issue) return change.before;
+    }
+  }
+  return sram_row(sram, row);
+}
+
+// Issue cycle of the row read of an APB table transfer whose pready is in the
+// cycle before now. A read has pready in I + 6. A write has it two cycles
+// after its write W, the first data cycle from I + 5, so I is W - 6 when W - 1
+// is a phase 8 and the request reached the port by then, and W - 5 otherwise.
+uint64_t DctModel::table_read_issue(bool write) const {
+  uint64_t ready = before(now_, 1);
+  if (!write) return before(ready, 6);
+  uint64_t written = before(ready, 2);
+  uint64_t access = std::max(transfer_access_, before(port_free_, 1));
+  const std::vector<uint64_t>& starts = mon_.phase8_starts();
+  bool phase8 = std::find(starts.begin(), starts.end(), before(written, 1)) != starts.end();
+  return phase8 && access + 3 <= before(written, 6) ? before(written, 6) : before(written, 5);
+}
+
 void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);
   sram_row(sram, index) = codec::encode(data);
   upset_[sram][index] = false;
+  clean_rows_.erase({sram, index});
   mon_.end_exposure(sram, index, now_, false);
   awaiting_.erase({sram, index});
   episodes_.erase({sram, index});
@@ -134,6 +175,13 @@ uint32_t DctModel::walk_crc(int bank, bool& ue) const {
 
 void DctModel::flip(int sram, int row, int bit) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth || bit < 0 || bit >= kRowBits) return;
+  {
+    // the row as a write-back would restore it, kept while it holds an upset
+    Row data, fixed;
+    if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kClean)
+      clean_rows_[{sram, row}] = sram_row(sram, row);
+  }
+  note_row_change(sram, row);
   codec::flip_bit(sram_row(sram, row), bit);
   upset_[sram][row] = true;
   mon_flip(sram, row);
@@ -147,6 +195,12 @@ void DctModel::flip(int sram, int row, int bit) {
     refresh_frame(pending, true);
   }
 
+  // A scrub read may find a new uncorrectable row of a walked bank between
+  // I_L + 6 and Q, and a walk that met one already fails with UE either way.
+  for (const WalkRun& walk : walks_) {
+    if (walk.stage == WalkStage::kCheck && walk.for_commit && walk.ue && walk.bank == bank) open_ue_window(walk);
+  }
+
   // an armed commit meets an uncorrectable shadow row
   bool used = sram < kSramJetA ? row < 8 : row < jet_rows_per_position_;
   if (commit_ == CommitState::kArmed && bank != bank_.active && used) {
@@ -156,7 +210,7 @@ void DctModel::flip(int sram, int row, int bit) {
       uint64_t bound = 4 * 2 * rows + 2;
       uint64_t orbits = (commit_orbit_ - cal_orbit_) & 0xFFFFFF;
       uint64_t left = orbits * orbit_len_ > cal_bcn_ ? orbits * orbit_len_ - cal_bcn_ : 0;
-      if (left > bound) {
+      if (left > bound && !awaiting_.count({sram, row})) {
         commit_finish(kResultUe, now_ + 9 * (bound + 2));
         commit_doomed_ = true;
       } else {
@@ -174,8 +228,11 @@ bool DctModel::row_is_clean(int sram, int row) const {
 Row DctModel::clean_codeword(int sram, int row) const {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return Row{};
   Row data, fixed;
-  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable)
-    return sram_row(sram, row);
+  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
+    // a write-back queued before a later upset restores the row as it was
+    auto remembered = clean_rows_.find({sram, row});
+    return remembered == clean_rows_.end() ? sram_row(sram, row) : remembered->second;
+  }
   return codec::encode(data);
 }
 
@@ -186,10 +243,17 @@ Row DctModel::physical_row(int sram, int row) const {
 
 void DctModel::repair(int sram, int row) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return;
+  note_row_change(sram, row);
   Row data, fixed;
-  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) return;
-  sram_row(sram, row) = codec::encode(data);
+  if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
+    auto remembered = clean_rows_.find({sram, row});
+    if (remembered == clean_rows_.end()) return;
+    sram_row(sram, row) = remembered->second;
+  } else {
+    sram_row(sram, row) = codec::encode(data);
+  }
   upset_[sram][row] = false;
+  clean_rows_.erase({sram, row});
 }
 
 // Crossing tags and bank swaps
@@ -350,7 +414,8 @@ void DctModel::walk_apply() {
     commit_ = CommitState::kArmed;
     config_changed_ = now_;
   } else {
-    commit_finish(decision_.result, decision_.shown, decision_.shown);
+    bool open = ue_window_ && decision_.result == kResultUe;
+    commit_finish(decision_.result, decision_.shown, open ? ue_early_ : decision_.shown);
   }
 }
 
@@ -384,6 +449,7 @@ void DctModel::walk_cycle() {
             walk.last = now_;
             port_free_ = now_ + 6;
             walk.stage = WalkStage::kCheck;
+            if (walk.for_commit && walk.ue && uncorrectable_rows(walk.bank, false) > 0) open_ue_window(walk);
           }
         }
         break;
@@ -443,7 +509,43 @@ void DctModel::walk_check(WalkRun& walk) {
   walk.for_commit = false;
   uint64_t shown = walk.last + 16;
   decision_ = {true, result, shown, walk.crc, !walk.ue};
-  if (result) spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, shown);
+  if (result && ue_window_ && spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL))
+    note_problem("a UE result that a scrub read may show early, with the commit-fail trigger enabled");
+  else if (result)
+    spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, shown);
+}
+
+// A scrub read in phase 8 X reaches the commit in u = X + 4, and from I_L + 6
+// on it fails the commit in u. The walk has found an uncorrectable row, so
+// the result is UE in any case, and only its cycle is open.
+void DctModel::open_ue_window(const WalkRun& walk) {
+  if (ue_window_) return;
+  ue_window_ = true;
+  ue_early_ = walk.last + 6;
+  ue_late_ = walk.last + 16;
+}
+
+bool DctModel::commit_ue_certain() const {
+  if (commit_ != CommitState::kWalking) return false;
+  for (const WalkRun& walk : walks_) {
+    if (walk.for_commit) return walk.ue;
+  }
+  return false;
+}
+
+int DctModel::uncorrectable_rows(int bank, bool restorable_only) const {
+  int count = 0;
+  for (int table = 0; table < 2; ++table) {
+    for (int row = 0; row < table_rows(table); ++row) {
+      int sram, index;
+      table_location(table, bank, row, sram, index);
+      if (!upset_[sram][index]) continue;
+      Row data, fixed;
+      if (codec::decode(sram_row(sram, index), data, fixed) != codec::Status::kUncorrectable) continue;
+      if (!restorable_only || awaiting_.count({sram, index})) ++count;
+    }
+  }
+  return count;
 }
 
 // An uncorrectable shadow row found outside the walk, by a read of the
@@ -462,12 +564,16 @@ void DctModel::shadow_ue_found(uint64_t u) {
       walk.ue = true;
       return;
     }
+    if (walk.ue) {
+      open_ue_window(walk);
+      return;
+    }
   }
   note_problem("an uncorrectable shadow row reached a commit between its walk and its check");
 }
 
 void DctModel::walk_done() {
-  if (commit_ == CommitState::kWalking && !decision_.pending)
+  if (commit_ == CommitState::kWalking && !decision_.pending && !(ue_window_ && now_ + 1 >= ue_early_))
     note_problem("CFG_STATUS showed the end of a checksum walk before the model's check cycle");
 }
 
@@ -537,6 +643,7 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   if (near_phase0() && (bank_.drain_count == 1 || recent(config_changed_, phase_slack_ + 1))) mask &= ~0x10u;
   if (commit_doomed_) mask &= ~0x00000F06u;
   if (commit_uncertain_) mask &= ~0x00FF0F7Fu;
+  if (ue_window_ && now_ + 1 >= ue_early_ && now_ <= ue_late_ + 1) mask &= ~0x00000F06u;
   return value;
 }
 
@@ -676,6 +783,21 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
       bool commit_pending = commit_ != CommitState::kIdle;
       if (command == DCT_CFG_CTRL_COMMIT) {
         if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
+        // A scrub read that finds an uncorrectable shadow row with u from C to
+        // W fails the commit before its walk. The model does not follow the
+        // scrub pointer, so with W = C it cannot tell whether the phase 8 at
+        // C - 4 scrubbed such a row. Any other scrub read gives UE at Q or in
+        // the open window after the walk, which the model covers.
+        if (uncorrectable_rows(1 - bank_.active, false) > 0) {
+          if (shadow_in_use(edge))
+            note_problem("a COMMIT with an uncorrectable shadow row while the shadow is in use");
+          const std::vector<uint64_t>& starts = mon_.phase8_starts();
+          if (edge >= 4 && std::find(starts.begin(), starts.end(), edge - 4) != starts.end())
+            note_problem("a COMMIT with an uncorrectable shadow row whose C is a scrub read's u");
+          if (uncorrectable_rows(1 - bank_.active, true) > 0)
+            note_problem("a COMMIT while a shadow row is uncorrectable until its queued write-back");
+        }
+        ue_window_ = false;
         commit_ = CommitState::kWalking;
         pending_since_ = edge;
         commit_doomed_ = false;
@@ -764,9 +886,8 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
   if (word == 7 || row >= table_rows(table)) return error_response();
 
   Row row_data;
-  bool corrected = false;
   if (!write) {
-    if (!table_row_data(table, bank, row, row_data, corrected)) {
+    if (!table_row_read(table, bank, row, table_read_issue(false), row_data)) {
       // E of the read is its pready, and a shadow row reaches the commit a cycle earlier
       uint64_t edge = before(now_, 1);
       spy_source_event(DCT_SPY_CONFIG_TRIG_MEM_UE, edge);
@@ -780,7 +901,7 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
 
   ApbResult result = shadow_write_check(bank, seen_slverr);
   if (result.slverr) return result;
-  if (!table_row_data(table, bank, row, row_data, corrected)) {
+  if (!table_row_read(table, bank, row, table_read_issue(true), row_data)) {
     // the read of a read-modify-write has its event cycle at or before pready only
     if (spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE))
       note_problem("a table write met an uncorrectable row with the MEM_UE trigger enabled");
@@ -812,6 +933,7 @@ ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
     table_location(table, bank, row, sram, index);
     sram_row(sram, index) = Row{};
     upset_[sram][index] = false;
+    clean_rows_.erase({sram, index});
   } else {
     int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
     for (int base : bases) {
@@ -819,6 +941,7 @@ ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
         if (!sram_valid(base + position)) continue;
         srams_[base + position].fill(Row{});
         upset_[base + position].fill(false);
+        for (int index = 0; index < kSramDepth; ++index) clean_rows_.erase({base + position, index});
       }
     }
   }

@@ -72,6 +72,12 @@ void MonModel::add(const MonEvent& event) {
   live_.push_back(copy);
 }
 
+void MonModel::make_optional(int counter, uint64_t cycle) {
+  for (MonEvent& event : live_) {
+    if (event.counter == counter && event.early == cycle) event.optional = true;
+  }
+}
+
 void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
   for (MonExposure& exposure : exposures_) {
     if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
@@ -464,6 +470,7 @@ void DctModel::mon_reset() {
   mon_.reset(lanes_count_, jet_rows_per_position_);
   apb_access_ = 0;
   apb_access_known_ = false;
+  transfer_access_ = 0;
   pending_losses_.clear();
   cal_sweeps_.clear();
   jet_issues_.clear();
@@ -582,7 +589,17 @@ void DctModel::mon_flip(int sram, int row) {
   exposure.rows = table == 0 ? 8 : jet_rows_per_position_;
   mon_.add_exposure(exposure);
   if (exposure.uncorrectable) {
-    awaiting_.erase({sram, row});
+    // A row that was waiting for its write-back stays watched, because the
+    // correction of an earlier read may still be written back over it.
+    // Bits flipped in one edge come as one upset, so no read can have
+    // corrected the row between them.
+    auto since = awaiting_since_.find({sram, row});
+    if (awaiting_.count({sram, row}) && since != awaiting_since_.end() && since->second < now_) {
+      // still watched
+    } else {
+      awaiting_.erase({sram, row});
+      clean_rows_.erase({sram, row});
+    }
   } else {
     // A second row waiting for the write-back register of a position (both
     // banks share it) can have its scrub corrections dropped while the other
@@ -594,6 +611,7 @@ void DctModel::mon_flip(int sram, int row) {
       mon_.contend(other.first, other.second);
       mon_.contend(sram, row);
     }
+    if (!awaiting_.count({sram, row})) awaiting_since_[{sram, row}] = now_;
     awaiting_.insert({sram, row});
     episodes_.erase({sram, row});
   }
@@ -628,7 +646,24 @@ std::vector<std::pair<int, int>> DctModel::rows_awaiting_repair() const {
 void DctModel::repair_seen(int sram, int row) {
   if (!awaiting_.count({sram, row})) return;
   awaiting_.erase({sram, row});
+  Row data, fixed;
+  bool was_uncorrectable = codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable;
   repair(sram, row);
+  repaired_at_[{sram, row}] = now_;
+
+  // Crossings in flight that read the restored row after its write-back get
+  // the repaired outcome as a second accepted one, since the model builds a
+  // frame at its phase 0 and JET rows are read up to 35 cycles later.
+  if (was_uncorrectable) {
+    int row_bank = (sram % 64) >= 32 ? 1 : 0;
+    uint64_t edge = before(now_, 1);
+    for (Pending& pending : in_flight_) {
+      if (!pending.tagged || pending.crossing.a_cycle + 72 + kFrameWords <= edge) continue;
+      if (std::find(pending.banks.begin(), pending.banks.end(), row_bank) == pending.banks.end()) continue;
+      refresh_frame(pending, true);
+      mon_.make_optional(kMonOutMemUe, pending.crossing.a_cycle + 72);
+    }
+  }
 
   uint64_t phase8 = mon_phase8_start(before(now_, 1));
   int bank = (sram % 64) >= 32 ? 1 : 0;
@@ -794,6 +829,7 @@ ApbResult DctModel::apb_read(uint16_t addr) {
   uint64_t edge = before(now_, 1);
   uint64_t access = access_cycle(edge);
   apb_access_known_ = false;
+  transfer_access_ = access;
   ApbResult result;
   if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) {
     clear_done();
@@ -810,6 +846,7 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
   uint64_t edge = before(now_, 1);
   uint64_t access = access_cycle(edge);
   apb_access_known_ = false;
+  transfer_access_ = access;
   ApbResult result;
   if (!(addr & 3u) && addr >= DCT_REG_MON_STATUS && addr < 0x0400u) {
     clear_done();
@@ -819,7 +856,7 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
     // the row as the read-modify-write finds it, before the write changes it
     int sram = -1, index = -1;
     codec::Status status = codec::Status::kClean;
-    if (table) status = static_cast<codec::Status>(mon_table_row(addr, sram, index));
+    if (table) status = static_cast<codec::Status>(mon_table_row(addr, table_read_issue(true), sram, index));
     uint64_t changed = config_changed_;
     bool clear_row = false;
     int clear_sram = -1, clear_index = -1;
@@ -878,7 +915,7 @@ void DctModel::mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edg
 int DctModel::addr_table(uint16_t addr) { return ((addr - DCT_WIN_CAL_A) / 0x2000) & 1; }
 int DctModel::addr_bank(uint16_t addr) { return ((addr - DCT_WIN_CAL_A) / 0x2000) >> 1; }
 
-int DctModel::mon_table_row(uint16_t addr, int& sram, int& index) const {
+int DctModel::mon_table_row(uint16_t addr, uint64_t issue, int& sram, int& index) const {
   sram = index = -1;
   int table = addr_table(addr);
   int offset = (addr - DCT_WIN_CAL_A) % 0x2000;
@@ -886,7 +923,7 @@ int DctModel::mon_table_row(uint16_t addr, int& sram, int& index) const {
   if ((offset % 32) / 4 == 7 || row >= table_rows(table)) return 0;
   table_location(table, addr_bank(addr), row, sram, index);
   Row data, fixed;
-  return static_cast<int>(codec::decode(sram_row(sram, index), data, fixed));
+  return static_cast<int>(codec::decode(row_at_issue(sram, index, issue), data, fixed));
 }
 
 bool DctModel::mon_clear_target(uint32_t value, int& sram, int& index) const {
@@ -906,7 +943,7 @@ void DctModel::mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint
   (void)data;
   if (addr < DCT_WIN_CAL_A || addr >= 0xC000u) return;
   int sram, index;
-  codec::Status status = static_cast<codec::Status>(mon_table_row(addr, sram, index));
+  codec::Status status = static_cast<codec::Status>(mon_table_row(addr, table_read_issue(false), sram, index));
   if (sram < 0) return;
   int bank = addr_bank(addr);
   if (status != codec::Status::kClean)
