@@ -386,14 +386,21 @@ void DctModel::crossing_check(Crossing crossing) {
 }
 
 void DctModel::do_resync() {
-  // crossings whose phase 0 (A_n + 2) is still to come are not processed
+  // The resync takes effect in a + 1, the pready here, so a crossing whose
+  // phase 0 (A_n + 2) is after it is not processed. A commit or rollback whose
+  // swap crossing is still processed swaps on it as usual.
   uint64_t edge = now_ ? now_ - 1 : 0;
   bool dropped = false;
+  bool swap_kept = false;
   for (auto pending = in_flight_.begin(); pending != in_flight_.end();) {
     if (!pending->tagged && pending->crossing.a_cycle + kMonPhase0 > edge) {
       pending = in_flight_.erase(pending);
       dropped = true;
     } else {
+      if (!pending->tagged && pending->crossing.bcn == 0) {
+        if (commit_ == CommitState::kArmed && pending->crossing.orbit == commit_orbit_) swap_kept = true;
+        if (bank_.rollback_pending) swap_kept = true;
+      }
       ++pending;
     }
   }
@@ -407,7 +414,7 @@ void DctModel::do_resync() {
   collecting_ = false;
   arriving_.clear();
   mark_status_change();
-  if (commit_ != CommitState::kIdle || bank_.rollback_pending) {
+  if ((commit_ != CommitState::kIdle || bank_.rollback_pending) && !swap_kept) {
     // RESULT shows RESYNC from a + 3, two cycles after this pready
     if (commit_ != CommitState::kIdle) spy_source_event(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL, now_ + 1);
     commit_finish(6);
