@@ -191,7 +191,6 @@ void DctModel::spy_tick(SpyState& spy) {
 // event cycle, or else the next captured one
 void DctModel::spy_trigger(SpyState& spy, uint64_t cycle) {
   if (!spy.armed || spy.triggered || spy.trigger_pending) return;
-  spy.trigger_cycle = cycle;
   if (spy.current.active && spy.current.r <= cycle && cycle <= spy.current.r + 8) {
     spy.triggered = true;
     spy.trigger_entry = spy.current.entry;
@@ -448,8 +447,9 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
       return written();
 
     case DCT_SPY_CTRL_TRIGGER:
-      // an event trigger of this same cycle is the same trigger, not an earlier one
-      if (!spy.armed || (spy.triggered && spy.trigger_cycle < t)) return refused();
+      // Refused only once TRIGGERED shows a trigger. Before that, in c + 1 or
+      // while a trigger waits for its crossing, the command is taken and ignored.
+      if (!spy.armed || (spy.triggered && t >= spy.trigger_shown)) return refused();
       spy_trigger(spy, t);
       return written();
 

@@ -72,7 +72,6 @@ struct SpyState {
   int filled = 0;
   int trigger_entry = 0;
   int after_trigger = 0;  // crossings captured after T
-  uint64_t trigger_cycle = 0;
   uint64_t trigger_shown = 0;  // TRIGGERED reads 1 from this cycle
   uint64_t armed_shown = 0;    // ARMED still reads 1 before this cycle
   uint64_t arm_cycle = 0;
