@@ -784,10 +784,11 @@ walk read and D the cycle in which the post-reset clear is done.
        (ROLLBACK while a commit of the clean shadow walks and while it is
        armed), ``top_active_write`` (two command bits in one write)
    * - CANCEL and the swap of an armed commit or a pending rollback
-     - CANCEL up to ``P0_s - 2`` cancels, from ``P0_s + 1`` it finds nothing
-       pending; silent on ``P0_s - 1`` and ``P0_s``
+     - CANCEL up to ``P0_s - 1`` cancels, from ``P0_s`` it returns SLVERR
+       and the swap stands
      - ``top_contend_cancel_commit_swap``,
-       ``top_contend_cancel_rollback_swap`` (known issue)
+       ``top_contend_cancel_rollback_swap`` (access ``P0_s - 3`` to
+       ``P0_s + 1``)
    * - ROLLBACK and a BCN 0 crossing
      - swap at the next BCN 0 crossing; the last access that still reaches
        it is not given
@@ -799,11 +800,12 @@ walk read and D the cycle in which the post-reset clear is done.
      - RESULT RESYNC from ``a + 3``
      - ``top_commit_fail``, ``mon_commit``, ``top_rollback_walk_resync``
    * - resync and the swap of an armed commit
-     - RESYNC decided in ``a + 2``, the swap in the phase 8 before ``P0_s``;
-       which crossing the resync cuts is not given
-     - ``top_contend_resync_commit_swap`` (a up to ``P0_s - 4`` and from
-       ``P0_s``), ``top_contend_resync_commit_swap_open`` (the cycles
-       between, known issue)
+     - the resync takes effect in ``a + 1``, so a RESYNC up to ``P0_s - 2``
+       cuts s and fails the commit, and one from ``P0_s - 1`` lets s run on
+       the new bank
+     - ``top_contend_resync_commit_swap`` (a = ``P0_s - 5``, ``P0_s - 4``,
+       ``P0_s`` and ``P0_s + 1``), ``top_contend_resync_commit_swap_open``
+       (a from ``P0_s - 3`` to ``P0_s - 1``)
    * - table, parameter and clear writes during the drain
      - SLVERR to the draining bank
      - ``top_drain_commit``
@@ -838,10 +840,11 @@ walk read and D the cycle in which the post-reset clear is done.
      - SLVERR
      - ``top_spy_registers``
    * - TRIGGER command and a lane error trigger
-     - triggers in one cycle are one trigger, later ones are ignored and a
-       TRIGGER after a taken trigger returns SLVERR
+     - triggers in one cycle are one trigger, a command in c + 1 is
+       accepted and ignored, and one from c + 2, when TRIGGERED shows the
+       trigger, returns SLVERR
      - ``top_contend_spy_trigger_meet`` (command from c - 3 to c and in
-       c + 2), ``top_contend_spy_trigger_after`` (c + 1, known issue)
+       c + 2), ``top_contend_spy_trigger_after`` (c + 1)
    * - TRIGGER command while an event trigger waits for a captured crossing
      - accepted and ignored
      - ``top_contend_spy_trigger_waiting`` (commit failed by a resync)
@@ -902,18 +905,11 @@ bank and a bank clear up one or two cycles before ``rst_n`` falls, holds them
 through the reset and checks that ``pready`` stays low in reset and that they
 complete in ``D + 1``, ``D + 4``, ``D + 5`` or, for the tables, after D.
 
-The specification leaves five of these meetings open. A CANCEL with access
-``P0_s - 1`` or ``P0_s`` meets the swap it would stop. The design cancels at ``P0_s - 1``, and at ``P0_s`` answers OKAY and swaps
-anyway, which breaks either reading of the CANCEL rules. A ROLLBACK with
+The specification leaves two of these meetings open. A ROLLBACK with
 access up to ``P0_b - 1`` swaps at b in the design, and one at ``P0_b`` an
-orbit later. The specification does not name which crossing a resync cuts.
-The design keeps crossing s for a RESYNC access from ``P0_s - 1`` and cuts it
-up to ``P0_s - 2``, while the model cuts it up to ``P0_s - 1``. A TRIGGER one
-cycle after an event trigger is refused by the letter of the SLVERR table but
-TRIGGERED only shows from ``c + 2``, and the design accepts it. Last, the
-cycle in which a shadow-side write checks whether its bank is in use is not
-given relative to its access cycle, so a write at the end of a drain is
-tested only loosely, where the model accepts either side of it.
+orbit later. The cycle in which a shadow-side write checks whether its bank
+is in use is not given relative to its access cycle, so a write at the end of
+a drain is tested only loosely, where the model accepts either side of it.
 
 Two more meetings are not checked at their boundary. Reads of BCN, ORBIT,
 LINK_STATUS and the LANE_ALIGNED registers meet the phase 0 or the lane event

@@ -177,13 +177,12 @@ void test_check_decision(Bench& bench) {
 
 // CANCEL, or a resync, meeting the swap of an armed commit or a pending rollback
 //
-// The swap of crossing s is decided in the phase 8 in P0_s - 1 and shows in
-// CFG_STATUS from P0_s + 1. A CANCEL with access up to P0_s - 2 fails the
-// commit, and one from P0_s + 1 finds nothing pending. The interface
-// specification does not say which wins for a CANCEL with access P0_s - 1 or
-// P0_s, so there the test only asks that the response, the result and the
-// frames agree with each other. A resync is decided in a + 2, and its outcome
-// is stated only for an access up to P0_s - 4 and from P0_s.
+// The swap of crossing s shows in CFG_STATUS from P0_s + 1. A CANCEL with
+// access up to P0_s - 1 fails the commit or rollback, and one from P0_s is
+// too late and refused, and the swap stands. A resync takes effect in a + 1
+// and cuts every crossing whose phase 0 is later, so a RESYNC with access up
+// to P0_s - 2 cuts s and fails the commit, and one from P0_s - 1 lets s run
+// on the new bank.
 enum class Stop { kCommitCancel, kRollbackCancel, kCommitResync };
 
 void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
@@ -232,10 +231,9 @@ void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
     bench.note(what + ": " + (refused ? "refused" : "accepted") + ", result " + std::to_string(result) +
                (swapped ? ", swapped" : ", not swapped") + ", frame of s in bank " + std::to_string(bank));
 
-    // firm outcomes: the last decision cycle of the stop before the swap is P0_s - 2
-    int decided = kind == Stop::kCommitResync ? offset + 2 : offset;
-    bool early = decided <= -2;
-    bool late = kind == Stop::kCommitResync ? offset >= 0 : offset >= 1;
+    // the last access that stops the swap is P0_s - 1 for a CANCEL and P0_s - 2 for a RESYNC
+    bool early = kind == Stop::kCommitResync ? offset <= -2 : offset <= -1;
+    bool late = !early;
     if (early && (refused || swapped || result != failed))
       bench.error(what + " must stop it: " + status_text(settled));
     if (late && (!refused || !swapped || result != ok) && kind != Stop::kCommitResync)
@@ -248,6 +246,8 @@ void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
       bench.error(what + ": response and result disagree, " + status_text(settled));
     if (bank >= 0 && bank != (swapped ? shadow : active))
       bench.error(what + ": frame of crossing s in bank " + std::to_string(bank));
+    if (kind == Stop::kCommitResync && (bank >= 0) != late)
+      bench.error(what + (late ? ": crossing s not output" : ": crossing s output after the resync"));
     if (kind == Stop::kCommitResync) {
       bench.wait_lock(3 * kOrbit);
       bench.run_crossings(4);
@@ -258,7 +258,7 @@ void stop_at_swap(Bench& bench, Stop kind, const std::vector<int>& offsets) {
 
 void test_cancel_commit_swap(Bench& bench) { stop_at_swap(bench, Stop::kCommitCancel, {-3, -2, -1, 0, 1}); }
 void test_cancel_rollback_swap(Bench& bench) { stop_at_swap(bench, Stop::kRollbackCancel, {-3, -2, -1, 0, 1}); }
-// The cycles between, where the specification leaves the outcome open, have an entry of their own
+// The accesses next to the last one that cuts s have an entry of their own
 void test_resync_commit_swap(Bench& bench) { stop_at_swap(bench, Stop::kCommitResync, {-5, -4, 0, 1}); }
 void test_resync_commit_swap_open(Bench& bench) { stop_at_swap(bench, Stop::kCommitResync, {-3, -2, -1}); }
 
@@ -404,8 +404,9 @@ void test_spy_stop_start(Bench& bench) {
 //
 // A bad frame in crossing m triggers in c = R_(m+1) + 1 and the command in
 // its A + 1. The first one taken fixes the trigger crossing, triggers in one
-// cycle are one trigger, and a TRIGGER after a taken trigger is refused. The
-// trigger crossing is found from the tag of the trigger entry.
+// cycle are one trigger, a command in c + 1 is taken and ignored, and one from
+// c + 2, when TRIGGERED shows the trigger, is refused. The trigger crossing is
+// found from the tag of the trigger entry.
 void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
   lock(bench);
   configure(bench, unity_config(bench.core()), 1);
@@ -436,7 +437,7 @@ void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
     bench.note(what + (refused ? ": refused" : ": accepted") + ", trigger entry " + std::to_string(entry) + " tagged " +
                std::to_string(tag) + ", crossing " + std::to_string(trigger) + " has BCN " +
                std::to_string(bench.lanes().bcn(trigger)));
-    if (refused != (offset > 0)) bench.error(what + (refused ? ": refused" : ": accepted"));
+    if (refused != (offset > 1)) bench.error(what + (refused ? ": refused" : ": accepted"));
     if (tag != bench.lanes().bcn(trigger) || DCT_SPY_POSITION_NEXT(position) != ((entry + post + 1) & 63u))
       bench.error(what + ": trigger entry " + std::to_string(entry) + " tagged " + std::to_string(tag) +
                   ", expected the crossing with BCN " + std::to_string(bench.lanes().bcn(trigger)));
@@ -445,7 +446,7 @@ void trigger_sweep(Bench& bench, const std::vector<int>& offsets) {
 }
 
 void test_spy_trigger_meet(Bench& bench) { trigger_sweep(bench, {-3, -2, -1, 0, 2}); }
-// In c + 1 the trigger is taken but TRIGGERED does not show yet, and the specification does not say which counts
+// A command in c + 1 comes after the lane error but before TRIGGERED shows it, so it is taken and ignored
 void test_spy_trigger_after(Bench& bench) { trigger_sweep(bench, {1}); }
 
 // Reset meeting transfers in flight and operations under way
