@@ -652,9 +652,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
-| A CANCEL with its access in the phase 0 of the swap crossing is answered OKAY but cancels nothing (`top_contend_cancel_commit_swap`, `top_contend_cancel_rollback_swap`) | the commit or rollback swaps in that phase 0 and RESULT shows OK or ROLLBACK, so software is told that a CANCEL was taken that had no effect. The interface specification does not say whether a swap decided in the phase 8 before still counts as pending in that cycle, and the model answers SLVERR. Case: seed 203, a commit armed for the BC0 crossing s, CANCEL with access `P0_s`: expected SLVERR, or CANCELLED and no swap; seen OKAY, the swap and RESULT OK |
-| A RESYNC with access `P0_s - 3` to `P0_s - 1` against the swap of an armed commit has no stated outcome (`top_contend_resync_commit_swap_open`) | the interface specification does not say which crossing a resync cuts. Case: seed 206, a commit armed for the BC0 crossing s, RESYNC with access `P0_s - 1`: the model cuts s and fails the commit with RESYNC, the design processes s with the new bank and RESULT OK, and from there frames and CFG_STATUS differ. With access `P0_s - 2` the design cuts s, although the swap is decided in `P0_s - 1` and the RESYNC only in `P0_s` |
-| A TRIGGER command one cycle after a lane error trigger is answered OKAY (`top_contend_spy_trigger_after`) | the SLVERR table refuses a TRIGGER after a trigger was taken, and the lane error trigger is taken in its cycle c, but TRIGGERED shows only from `c + 2`. Case: seed 210, capture armed with TRIG_LANE_ERROR, a bad CRC in crossing m (c = `R_(m+1) + 1`), TRIGGER with `A + 1 = c + 1`: expected SLVERR, seen OKAY. The command is ignored and the trigger crossing is right |
 | `top_stress` keeps some stimulus inside what the model can time | LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open. The model does not know the scrubber's schedule, so a 3-bit upset goes only where a timed read finds it first (shadow rows the running walk has still to read, or active CAL rows right after a phase 8 while a MEM_UE trigger waits), and a commit waits while its shadow holds an uncorrectable row |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,587 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
