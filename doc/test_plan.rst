@@ -1405,15 +1405,19 @@ The list now has 138 entries. The three added after that run
 ``top_spy_ring_words``), the eighteen ``top_contend_*`` entries of
 `Requests that meet`_ and the RTL changes made after commit 489a9d3 have not
 been through a clean-clone run. The ``top_contend_*`` entries were run one by
-one on the CORE 8 build, where fourteen pass and four fail as listed in the
-known issues of the README. They needed three changes to the model (a TRIGGER
+one on the CORE 8 build. They needed three changes to the model (a TRIGGER
 in the cycle of an event trigger, the banks of crossings before the target of
 an open commit, and a read-modify-write leaving its row clean), after which
 eighteen CORE 8 entries that use those paths (``top_stress_s1`` to
 ``top_stress_s3``, ``top_commit_scrub_ue``, the spy capture and monitor
 memory entries among them) were run again and passed, as were
-``top_spy_registers`` and ``top_spy_capture_register`` on the full build. The
-rest of the full build and the lite build were not run again. Two faults found by
-these tests were fixed in the design: the e/gamma row store was read after
-the next crossing had overwritten it, and at CORE 8 the framer took the
-sorter and sum results of the next crossing.
+``top_spy_registers`` and ``top_spy_capture_register`` on the full build.
+Four ``top_contend_*`` entries failed at first, on a CANCEL in the phase 0 of
+the swap crossing, a RESYNC just before it and a TRIGGER command in the cycle
+after an event trigger. Once the interface specification gave those cycles,
+the design was fixed for the CANCEL and the model for the RESYNC and the
+TRIGGER, and then all 65 CORE 8 entries and the model self-test were run and
+passed. The rest of the full build and the lite build were not run again. Two
+faults found by these tests were fixed in the design: the e/gamma row store
+was read after the next crossing had overwritten it, and at CORE 8 the framer
+took the sorter and sum results of the next crossing.
