@@ -1114,7 +1114,7 @@ valid while ``pready`` is high.
    * - SPY_CTRL
      - more than one of bits [3:0] set (higher bits are ignored); ARM or PLAY
        while the spy is busy; TRIGGER while capture is not running or while
-       TRIGGERED reads 1 in its access cycle; PLAY while unlocked or when the tag of entry FIRST
+       TRIGGERED reads 1 in cycle ``A + 1``, where the spy takes the command; PLAY while unlocked or when the tag of entry FIRST
        is ``ORBIT_LEN`` or more; STOP while neither capture nor playback runs
    * - SPY_CONFIG, SPY_PLAY, PLAY_LANES_LO, PLAY_LANES_HI, SPY_TAG,
        SPY_DATA_LO, SPY_DATA_HI, SPY_DATA_VALID
@@ -1458,10 +1458,10 @@ and the failed commit ``T = m + 37``, when those crossings are captured. A
 commit that fails with RESYNC has its c while the block is unlocked, so T is
 the first crossing captured after the next lock.
 Triggers that come in the same cycle are one trigger. Further triggers are
-ignored until the next ARM. A TRIGGER command whose access cycle comes after
-an earlier trigger but before TRIGGERED shows it (cycle ``c + 1``, or up to
-``R_T + 1`` while the trigger waits for T) is accepted with OKAY and ignored
-in the same way. TRIGGERED and ``SPY_POSITION.TRIGGER`` show the
+ignored until the next ARM. A TRIGGER command whose cycle ``A + 1`` comes
+after an earlier trigger but before TRIGGERED shows it (cycle ``c + 1``, or up
+to ``R_T + 1`` while the trigger waits for T) is accepted with OKAY and
+ignored in the same way. TRIGGERED and ``SPY_POSITION.TRIGGER`` show the
 trigger from cycle ``c + 2``, or from ``R_T + 2`` when it waited for T.
 
 ``SPY_CONFIG.POST_COUNT`` (N, 0 to 63) is the number of crossings captured
