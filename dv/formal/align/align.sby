@@ -1,5 +1,7 @@
 # Lock of dct_lnk_align at two and three lanes, skews 0 to 4, free mask, resync,
-# FORCE_LOCK, bank clear and drain. The proof is unbounded (PDR).
+# FORCE_LOCK, bank clear and drain. The proof is unbounded (PDR). ABC ORs the assertions
+# into one output first, so pdr proves them together instead of time-slicing between
+# them, and CTG handling (-c) keeps its clauses short.
 [tasks]
 two_lanes
 three_lanes
@@ -12,8 +14,8 @@ reach: mode cover
 reach: depth 20
 
 [engines]
-two_lanes: abc pdr
-three_lanes: abc pdr
+two_lanes: abc orpos; pdr -c
+three_lanes: abc orpos; pdr -c
 reach: smtbmc yices
 
 [script]
