@@ -858,7 +858,7 @@ one error of the task's shape.
    * - ``two_symbols``
      - Errors in two symbols are flagged uncorrectable
      - 8 slots
-     - as above
+     - smtbmc (Bitwuzla), k-induction at depth 3
    * - ``reach``
      - Each of the four error kinds reaches the output (cover)
      - 8 slots

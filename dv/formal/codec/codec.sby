@@ -1,6 +1,10 @@
 # Decoding is proved on an 8-slot row: 5 data and 3 check symbols, Hamming over 8 single
 # bits (3 parity, 4 data, overall parity), 44 data bits, 74-bit row with 2 pad bits, by
-# k-induction at depth 4. Encoding and the narrow write are proved at the full 28-slot row.
+# k-induction at depth 4, and at depth 3 for two-symbol detection. The first row checked
+# there leaves the decoder at step 3, so its base case is trivial and the solver time goes
+# to the induction step alone, and a decoder fault shows as a failed induction step
+# (UNKNOWN) with its trace. Encoding and the narrow write are proved at the full 28-slot
+# row.
 # Both are combinational and their XOR trees defeat smtbmc, so ABC collapses each model to
 # BDDs, which are small for linear functions, and pdr then proves the constant result
 # without a bound.
@@ -18,7 +22,10 @@ reach: mode cover
 reach: depth 5
 
 ~reach: mode prove
-~reach: depth 4
+single: depth 4
+double: depth 4
+symbol: depth 4
+two_symbols: depth 3
 
 [engines]
 combinational: abc collapse; strash; pdr

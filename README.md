@@ -308,7 +308,7 @@ Two build options were measured and not taken:
 | 9 x 9 jet window sums against NumPy | exact | exact (1,933 jets; 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
 | 3-bit clustered upsets passing silently through dct_mem (datapath ports, scrubber, table reads) | under 0.1% of 100,000 | 0 of 100,602 at CORE 8 (89,100 through the datapath ports, 10,800 through the scrubber, 702 through table reads); 1,814 detected, the rest corrected | `make test` (`mem_upsets_core8`) |
-| Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | decoding proved by k-induction (depth 4) on an 8-slot row (5 data and 3 check symbols); encoding and the narrow write proved without a bound (ABC BDD collapse, then pdr) on the full 28-slot, 256-bit row: the encoder's row is a codeword carrying its data, and a narrow write over a codeword equals a fresh encode of the merged data | `make formal` (`formal-codec`) |
+| Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | decoding proved by k-induction on an 8-slot row (5 data and 3 check symbols), at depth 4 and at depth 3 for the two-symbol detection; encoding and the narrow write proved without a bound (ABC BDD collapse, then pdr) on the full 28-slot, 256-bit row: the encoder's row is a codeword carrying its data, and a narrow write over a codeword equals a fresh encode of the merged data | `make formal` (`formal-codec`) |
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0 | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s); a correctable row read by the datapath is written back within 3 crossings; the walk of an ended commit runs on to its last row, and with ROLLBACK allowed during it the CAL run finds the hang of the port in 105 steps (`top_rollback_walk`) | `make model` |
