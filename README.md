@@ -17,7 +17,7 @@ its configuration.
 
 This is release 1.0. Every feature below is built and tested, and the
 known-issues list holds no missing feature and no known data corruption or
-hang. One sign-off target is not met: `make pnr` has laid out and passed 9 of
+hang. One sign-off target is not met: `make pnr` has laid out and passed 12 of
 its 33 layout units, and the others have not been laid out (see Known
 issues).
 
@@ -314,7 +314,7 @@ Two build options were measured and not taken:
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s); a correctable row read by the datapath is written back within 3 crossings; the walk of an ended commit runs on to its last row, and with ROLLBACK allowed during it the CAL run finds the hang of the port in 105 steps (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 55c93f4: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (854 of 859 points), branches 99.8% (905 of 907), 90 of 90 cover points hit, over the 98 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 55c93f4, with the 38 exclusions of `dv/coverage/exclusions.tsv` (the report of that run failed on a 39th exclusion, since removed, and passed on the same data without it) | `make test` and `make coverage` |
-| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 9 of the 33 layout units pass, 24 are not laid out and none failed; over the 9 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
+| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 12 of the 33 layout units pass, 21 are not laid out and none failed its check; over the 12 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +853 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,591,035 cells), RTL of commit 7d738f2; lite build +610 ps on older RTL, not run again after the register cut | `make synth` |
 
@@ -554,16 +554,16 @@ which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
 | dct_egm | `dct_egm_store` | `dct_egm_store`, `CORE=8`, `COLS=3` (the two middle eta slices of the row store, all fields) | 9,212 | not laid out |
 | | `dct_egm_store_first` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=2` (first eta slice) | 7,430 | not laid out |
 | | `dct_egm_store_last` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=11` (last eta slice) | 7,430 | not laid out |
-| | `dct_egm_column` | `dct_egm_column`, `CORE=8` | 14,666 | not laid out |
+| | `dct_egm_column` | `dct_egm_column`, `CORE=8` | 14,666 | pass: setup +1155.2 ps WC and +1566.8 ps BC, hold +27.6 ps WC and +17.0 ps BC, 0 DRC, 1 h 09 min, 4.6 GB |
 | | `dct_egm_cand` | `dct_egm_cand`, `CORE=8` | 30,786 | not laid out |
-| | `dct_egm_glue` | `dct_egm`, `CORE=8`, the three children above as black boxes | 6,642 | not laid out |
+| | `dct_egm_glue` | `dct_egm`, `CORE=8`, the three children above as black boxes | 6,642 | pass: setup +1016.2 ps WC and +1060.5 ps BC, hold +21.0 ps WC and +16.4 ps BC, 0 DRC, 1 h 11 min, 9.6 GB |
 | dct_jet | `dct_jet_strip_row` | `dct_jet_strip_row`, `CORE=8` (row stages and pair walk of `dct_jet_strip`) | 19,440 | not laid out |
 | | `dct_jet_strip_sum` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=120`, `WINDOW_ROWS=12`, `FIRST_ROW=-1` | 16,247 | not laid out |
 | | `dct_jet_strip_tower` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=176`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 22,684 | not laid out |
-| | `dct_jet_strip_max` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=88`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 11,342 | not laid out |
+| | `dct_jet_strip_max` | `dct_jet_strip_line`, `CORE=8`, `ENTRY_W=88`, `WINDOW_ROWS=10`, `FIRST_ROW=0` | 11,342 | pass: setup +389.5 ps WC and +774.3 ps BC, hold +51.0 ps WC and +31.6 ps BC, 0 DRC, 1 h 49 min, 3.8 GB |
 | | `dct_jet_seed` | `dct_jet_seed`, `CORE=8` | 24,259 | not laid out |
 | | `dct_jet_pileup` | `dct_jet_pileup`, `CORE=8` | 39,006 | not laid out |
-| | `dct_jet_calib` | `dct_jet_calib`, `CORE=8` | 12,157 | not laid out |
+| | `dct_jet_calib` | `dct_jet_calib`, `CORE=8` | 12,157 | not finished: the kernel stopped the router for lack of memory after 85 minutes |
 | | `dct_jet_glue` | `dct_jet`, `CORE=8`, `dct_jet_strip`, `dct_jet_seed`, `dct_jet_pileup` and `dct_jet_calib` as black boxes | 8,692 | not laid out |
 | dct_sum | `dct_sum_cordic_met` | `dct_cordic`, `IN_W=35`, `TAG_W=33` | 26,131 | not laid out |
 | | `dct_sum_cordic_mht` | `dct_cordic`, `IN_W=35`, `TAG_W=157` | 30,174 | not laid out |
@@ -706,7 +706,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | 38 line and branch points are excluded from coverage as uncountable in Verilator or not reached at the top level | constant functions (33 points) run only at elaboration, the `return` arms of dct_spy_ring (4) run but cannot count, and the saturating update of dct_mon_counter is checked only in the monitor unit tests (see Coverage) |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
-| `make pnr` has laid out 9 of its 33 layout units, and the other 24 have no layout | every unit is under 40,000 cells after synthesis, and each of the 9 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed. Three more (`dct_cal_glue`, the first unit with a die sized by its ports, `dct_jet_strip_max` and `dct_jet_calib`) were in detailed routing when the round ended, and the rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two threads of a shared machine, and 14 units have 15,000 to 39,000 cells. This is the third round of layouts, and the miss stays listed with these figures |
+| `make pnr` has laid out 12 of its 33 layout units, and the other 21 have no layout | every unit is under 40,000 cells after synthesis, and each of the 12 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed its check. In this fourth round `dct_jet_strip_max`, `dct_egm_column` and `dct_egm_glue` passed, and the router of `dct_jet_calib` was stopped by the kernel for lack of memory after 85 minutes while other jobs shared the machine. The rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two or three threads of a shared machine, and 14 units have 15,000 to 39,000 cells. dct_cfg was laid out before this release's changes to it (explicit enables on four strobe flops, the CANCEL check and the CAL bank flop of dct_cfg_swap) and has not been laid out again. The miss stays listed with these figures |
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | the flops are the same 14,658. The flow's ABC script has no delay target, so each child is mapped for its own shortest delay and the shallow ones (row-store slices, line buffers) mostly for speed; this stays with the split. Part of the sum trees of `dct_egm_column` and `dct_egm_cand` also lose their multi-operand adder at full size through the order in which yosys `wreduce` visits cells; a rewrite with partial sums at their natural widths fixed this for the jet strip sums but not for the e/gamma ring trees, so the e/gamma RTL is unchanged. The four children of `dct_jet_strip` add up to 10,960 more cells at `CORE=8` than the module whole, for the same 7,082 flops (see Measured results) |
 | The units whose die is sized by their port count are mostly empty and have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and `dct_cal_glue` one of 121 um. All four pass pin placement and global placement (see Die size and pin room). `dct_lnk_store` gets a 112 um die on which `place_pins` finds room, but it was not placed for lack of time. The port buffers sit along the edges, the timing-driven placement of `dct_lnk_glue` added 8,517 buffers on long nets, and the placer's own estimate puts its worst 0.5% of routing tiles at 1.75 times their capacity. Whether an 80% pin fill on M4 to M7 routes without DRC, and how long such a route takes, is not known yet |
@@ -715,6 +715,14 @@ reedsolo and galois check the codec, NumPy the sums.
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes mid-crossing and playback of captured entries only, where the specification leaves the outcome open. The specification fixes which phase 8 each scrub read takes only through the write-back register of every position, which the model does not keep, so the model does not time the scrubber (see the test plan, Monitor counters and interrupt). `top_stress_wide` places upsets of every shape in any row of either bank, also on rows still waiting for their write-back, and commits shadows that hold an uncorrectable row with C never four cycles after a phase 8, but while a MEM_UE trigger waits a 3-bit upset still goes only into active CAL rows right after a phase 8, and a row the walk has already read is made uncorrectable only when the walk has met another one |
+| dct_sum pairs the MET of a crossing with its MHT by looking up the BCN in a four-entry buffer | a crossing that found no match would go out with ET, MET and phi of zero and no flag. The assertion `a_met_parked` of the sum checker guards this in every simulation and has never fired, but a fixed-delay pipe would rule the mismatch out by construction. Found by reading the RTL and not changed in this release |
+| Some schedule offsets are written out per `CORE` instead of derived from the schedule | the offsets of dct_out (41 and 35 cycles) and dct_srt (21 and 13) for `CORE` 16 and 8 are checked by assertions, but would not follow a change of the schedule by themselves |
+| Literal widths remain in some RTL files | the row group index (`[2:0]`, `3'd7`) in dct_cal, dct_egm, dct_egm_store and the `dct_jet_strip` modules, the checksum, strobe and row widths in dct_mem_maint, and the address slices and status bit positions of the register decoders in dct_cfg, dct_cfg_swap and dct_spy. dct_pkg names them (`ROW_GROUP_W`, `CHECKSUM_W`, `APB_STRB_W`, `WINDOW_ROW_W`), and the other units use the names; these files were not switched in this release |
+| Three state registers load without an explicit enable | the APB state machine of dct_cfg, the commit state machine of dct_cfg_swap and the reset synchronizer, whose comment gives the reason |
+| The fakeram models of `make netlist-test` keep their read data through idle cycles | the platform's own models drive X after a cycle without `ce_in`, so a unit that sampled read data late would still pass the netlist test. The RTL simulation model of dct_sram_sp inverts the word after its valid cycle, so the RTL tests would catch such a unit |
+| The flow's ABC area script ignores the delay target | every unit is mapped for its shortest delay rather than for area at 2.78 ns, so the cell counts of `make synth` and `make pnr` are higher than they need to be (22,684 against 17,756 cells for `dct_jet_strip_tower` mapped by hand with the target), and timing before placement looks better than an area map would give |
+| A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline` (for example a branch of the sorter checker, 0 against 1,096 hits); the cause, probably the random initial state of the two binaries, was not found |
+| The interface specification still leaves some meetings open | a ROLLBACK with its access cycle in the phase 0 of a BC0 crossing, a shadow write at the end of a drain, whether a ROLLBACK accepted before the lock crossing swaps at its phase 0, and whether drain crossings are counted while the block is unlocked. The tests keep out of these cycles (see the test plan) |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,591 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
