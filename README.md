@@ -316,7 +316,7 @@ Two build options were measured and not taken:
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (854 of 859 points), branches 99.8% (905 of 907), 90 of 90 cover points hit, over the 98 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 55c93f4, with the 38 exclusions of `dv/coverage/exclusions.tsv` (the report of that run failed on a 39th exclusion, since removed, and passed on the same data without it) | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 12 of the 33 layout units pass, 21 are not laid out and none failed its check; over the 12 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +853 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,591,035 cells), RTL of commit 7d738f2; lite build +610 ps on older RTL, not run again after the register cut | `make synth` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,592,172 cells), on the final RTL; lite build +610 ps on older RTL (see below) | `make synth` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
 with slang), then the top level with the units as black boxes, and times the
@@ -324,39 +324,32 @@ assembled full-size netlist with OpenSTA at the slow corner, data pins only,
 with port delays of 0.834 ns (max) and 0 (min). Every unit gets the parameters
 that dct_top passes to it in the build, and a unit keeps its child modules
 as separate modules (`SYNTH_HIERARCHICAL=1`). The figures below come from
-`make synth` run in pieces on the RTL of commit 7d738f2, the last RTL change.
-Every unit and the top level were synthesized from scratch on RTL that is
-identical to it (`make build/synth/full/<unit>.v`, two at a time), dct_cal
-and dct_cfg once more after the bank flop was added, and then
-`make synth-report-full` timed the assembled design. The unit syntheses took
-between 33 s (dct_out) and 15 minutes (dct_mem) each on one thread, and the
-timing run 25 minutes, on a machine that two layouts and other builds kept at
-a load of 30 to 40. The lite build (`make synth-report-lite`) was timed before
-the register cut, on the RTL of commit 833a01f, and was not run again. Its
-units that get the same parameters as in the full build took the full build's
-netlists, and dct_srt, dct_out, dct_cfg and the top level were synthesized
-for it. dct_cfg gained one flop with the cut, and its layout in Layout at the
-reduced size was run on the RTL before it.
+`make synth` (`SYNTH_CORES=3`) run from scratch on the RTL of commit 3946c93,
+which the final tree has unchanged. The unit syntheses and the timing run took
+about an hour of wall time on a machine shared with layouts, a netlist test and
+a CI run. The lite build (`make synth-report-lite`) was timed before the
+register cut of this release, on the RTL of commit 833a01f. dct_cfg changed
+after its layout in Layout at the reduced size was run.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | --- | ---: | ---: |
 | dct_lnk | 203,318 | 34,633 | | 28,758 | 1247 |
 | dct_cal | 233,498 | 12,799 | | 27,858 | 1466 |
-| dct_egm | 236,187 | 14,658 | | 27,713 | 1602 |
-| dct_jet | 327,940 | 30,642 | | 41,276 | 1647 |
-| dct_sum | 173,601 | 7,627 | | 19,554 | 1566 |
+| dct_egm | 236,187 | 14,658 | | 27,713 | 1603 |
+| dct_jet | 329,059 | 30,642 | | 41,265 | 1647 |
+| dct_sum | 173,601 | 7,627 | | 19,554 | 1567 |
 | dct_srt | 56,113 | 4,784 | | 6,782 | 1581 |
 | dct_out | 13,332 | 3,350 | | 2,145 | 1363 |
-| dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 1255 |
-| dct_cfg | 5,736 | 588 | | 716 | 853 |
-| dct_mon | 33,829 | 3,599 | | 4,230 | 1638 |
-| dct_spy | 65,187 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,421 | 1128 |
-| dct_top, full build | 1,591,035 | 143,406 | 71 | 341,992 | 853 |
+| dct_mem | 242,289 | 24,111 | 40 fakeram7_64x256 | 93,537 | 1257 |
+| dct_cfg | 5,785 | 588 | | 706 | 716 |
+| dct_mon | 33,829 | 3,599 | | 4,230 | 1688 |
+| dct_spy | 65,156 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,420 | 1076 |
+| dct_top, full build | 1,592,172 | 143,406 | 71 | 341,968 | 716 |
 | dct_top, lite build | 1,264,239 | 120,260 | 40 | 221,692 | 610 |
 
 dct_egm was 182,032 cells and 22,077 um2 as one module. Split into child
 modules for layout it is 236,187 cells with the same 14,658 flops, and
-dct_jet grew by 2,699 cells with its strip split. Two effects of synthesis
+dct_jet grew by 3,818 cells with its strip split. Two effects of synthesis
 cause the growth. Neither changes the logic.
 
 The first is in yosys. `wreduce` narrows each add of a sum tree to its
@@ -410,12 +403,14 @@ The area counts the macros. A unit's slack is the worst over the endpoints in
 that unit, taken in the assembled design, so the path may start in another
 unit. The top level itself holds the reset synchronizer (5 cells) and its
 output ports have +1737 ps. No endpoint fails setup, and the worst hold slack
-is +16 ps with an ideal clock.
+is +17 ps with an ideal clock.
 
-The worst path (+853 ps, 33 logic cells) starts at the APB address input,
-which takes 834 ps of the period as its input delay, and runs through the
-register decode of dct_cfg (a CANCEL write) into the commit state of
-dct_cfg_swap.
+The worst path (+716 ps) starts at the APB address input, which takes 834 ps
+of the period as its input delay, and runs through the register decode of
+dct_cfg (a CANCEL write, which now also checks the swap flip) into the
+checksum register of dct_cfg_swap. Before the CANCEL check and the other
+dct_cfg changes of this release, the same path had +853 ps on the RTL of
+commit 7d738f2.
 
 Until the last RTL change the worst path (+610 ps, 25 logic cells) started at
 the crossing phase register of the timing generator in dct_lnk, ran through
@@ -433,7 +428,7 @@ flip in dct_cfg and the bank select in dct_cal. The worst endpoint in dct_mem
 is now +1255 ps, from that bank flop to the write-back row register of a CAL
 slice, and the two nets are still unbuffered before placement.
 
-OpenSTA reports slew or capacitance violations on 11,591 pins before
+OpenSTA reports slew or capacitance violations on 11,572 pins before
 buffering. In the first run, with 11,456 such pins, 8,467 were asynchronous
 set and reset pins on the unbuffered reset net and 2,989 other cell pins
 (1,824 in dct_lnk, 909 in dct_mem, 162 in dct_cal, 90 in dct_spy, 3 in
@@ -724,6 +719,6 @@ reedsolo and galois check the codec, NumPy the sums.
 | A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline` (for example a branch of the sorter checker, 0 against 1,096 hits); the cause, probably the random initial state of the two binaries, was not found |
 | The interface specification still leaves some meetings open | a ROLLBACK with its access cycle in the phase 0 of a BC0 crossing, a shadow write at the end of a drain, whether a ROLLBACK accepted before the lock crossing swaps at its phase 0, and whether drain crossings are counted while the block is unlocked. The tests keep out of these cycles (see the test plan) |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
-| 11,591 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
+| 11,572 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
 | CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
 | The protocol model leaves out a second slice sharing the maintenance decoder, a commit armed across a BC0 that is not its target, the banked parameter registers, the epoch and the output frame, resync other than as a CANCEL, a JET datapath that reads only the rows of seeded slots, the last 4 cycles in which a walk holds the port, a commit failing at the check after its walk met an uncorrectable row (the model fails it at once and lets the walk run on), and, with two upsets, reset, table reads, row clears, ROLLBACK and any pair of upsets other than a stuck cell present from the start and one more upset | each run of `make model` must finish in five minutes of CPU time on one thread, and the larger two-upset runs were stopped past that with no error found up to then. The rest are simplifications of the model rather than cuts for time (see Table access protocol model, What the model leaves out) |
