@@ -144,13 +144,13 @@ dct_mon_counter, which only the monitor unit tests reach. An exclusion of a
 function or an arm fails `make coverage` when one of its points is hit or its
 code is gone. The test plan (Cover points) gives the details.
 
-In the clean-clone run on commit 55c93f4 every RTL file is at 100% of its own
+In the clean-clone run on commit 662e149 every RTL file is at 100% of its own
 lines and branches after the exclusions, except these two. The points they
 miss are not excluded:
 
 | File | Lines | Branches | Points missed |
 | --- | ---: | ---: | --- |
-| `dct_cfg.sv` | 111 of 115 | 54 of 56 | the `default` arms of the register decode, the read mux, the parameter update and the APB state, which every value of their selector already names |
+| `dct_cfg.sv` | 113 of 117 | 54 of 56 | the `default` arms of the register decode, the read mux, the parameter update and the APB state, which every value of their selector already names |
 | `dct_spy.sv` | 62 of 63 | 28 of 28 | the `default` arm of the write decode, which every target of the window already names |
 
 Six files were under 90% of their own lines or branches before the
@@ -167,37 +167,34 @@ that. The exclusion is gone, and the arm counts as hit.
 CI has 120 minutes on a machine that may have only two cores, and the
 requirements aim it at half an hour. `.ci/run` prints the wall time and the
 CPU time (user and system, of every process the target waited for) of each
-target. The last clean-clone `.ci/run` ran on commit 55c93f4 with
+target. The last clean-clone `.ci/run` ran on commit 662e149 with
 `taskset -c` on four cores of the 8-core development machine (`nproc` and
-`JOBS` were 4), while three layouts ran on the other cores. It took 3,011 s
-(50 minutes) and every target but `make coverage` passed. That one failed on
-its own check of an exclusion that had been written for an arm of dct_lnk_lane
-thought unreachable, which two full-build entries reach. The exclusion was
-removed, and the report then passed on the same data (see Measured results).
-The commits after 55c93f4 change documents, that exclusion and the whitespace
-of four RTL files. A second clean-clone run on commit 0d1aca7, which has all
-of them and differs from the final tree in the README only, passed every
-target in 2,907 s (48 minutes) on the same four cores: lint 93 s, elab 125 s,
-test 1,464 s (120 of 120 entries), coverage 5 s (lines 854 of 859, branches
-905 of 907, 90 of 90 cover points), formal 533 s and mutants 658 s (28
-killed, 1 proved equivalent, 1 waived).
+`JOBS` were 4), an empty HOME and no standard input, while a full-size
+synthesis, a netlist test and three layouts shared the machine. It passed
+every target in 3,723 s (62 minutes): lint 213 s, elab 162 s, test 1,911 s
+(142 of 142 entries), coverage 10 s (lines 867 of 872, branches 911 of 913,
+90 of 90 cover points), formal 501 s and mutants 882 s (28 killed, 1 proved
+equivalent, 1 waived). It used 10,075 s of CPU time, so on two cores the same
+run would take at least 84 minutes, inside the 120-minute limit; it was not
+measured there this round. The commits after 662e149 change the README and
+the engines of two formal tasks (see Measured results), with which
+`make formal` on its own passed in 455 s of CPU time against 800 s in that
+run.
 
-| Target | Wall time, 4 cores | CPU time | Wall time, 2 cores (commit 489a9d3) | CPU time |
-| --- | ---: | ---: | ---: | ---: |
-| `make lint` | 101 s | 199 s | 117 s | 232 s |
-| `make elab` | 110 s | 116 s | 142 s | 152 s |
-| `make test` (9 testbench builds; 120 entries, 117 before) | 1,619 s | 5,693 s | 2,815 s | 5,573 s |
-| `make coverage` (merge and report) | 6 s | 5 s | 6 s | 5 s |
-| `make formal` | 303 s | 500 s | 447 s | 753 s |
-| `make mutants` (30 rows and their baselines) | 845 s | 3,195 s | 964 s | 1,914 s |
+| Target | Wall time, 4 cores (commit 662e149) | CPU time | Wall time, 4 cores (commit 55c93f4) | CPU time | Wall time, 2 cores (commit 489a9d3) | CPU time |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| `make lint` | 213 s | 222 s | 101 s | 199 s | 117 s | 232 s |
+| `make elab` | 162 s | 124 s | 110 s | 116 s | 142 s | 152 s |
+| `make test` (9 testbench builds; 142, 120 and 117 entries) | 1,911 s | 5,610 s | 1,619 s | 5,693 s | 2,815 s | 5,573 s |
+| `make coverage` (merge and report) | 10 s | 10 s | 6 s | 5 s | 6 s | 5 s |
+| `make formal` | 501 s | 800 s | 303 s | 500 s | 447 s | 753 s |
+| `make mutants` (30 rows and their baselines) | 882 s | 3,309 s | 845 s | 3,195 s | 964 s | 1,914 s |
 
-The two-core run before it passed in 4,524 s (75 minutes), with `nproc` and
-`JOBS` at 2 and two layouts and a synthesis run on the other six cores. The
-four-core run used 9,708 s of CPU time against 8,629 s then, mostly in
-`make mutants`, whose builds found fewer objects in the cache after the RTL
-changes to dct_egm, `dct_jet_strip` and dct_cfg. Not measured on two cores
-this time, the whole run would take about 85 minutes there at the earlier
-ratio of wall time to CPU time, inside the 120-minute limit.
+The two-core run on commit 489a9d3 passed in 4,524 s (75 minutes), with
+`nproc` and `JOBS` at 2 and two layouts and a synthesis run on the other six
+cores. Since then the test list has grown by 25 entries, and `make mutants`
+finds fewer objects in the compiler cache after the RTL changes to dct_egm,
+`dct_jet_strip` and dct_cfg.
 
 The run before these changes, on all eight cores of the same machine, took
 101 s for lint, 122 s for elab, 1,091 s for test and 457 s for formal, which
@@ -254,7 +251,11 @@ Every entry's figure is in `dv/test_costs.tsv`.
 The proofs took, in seconds of process time as SymbiYosys reports it: codec
 `single` 24, `symbol` 28, `reach` 33, `encode` 41, `update` 43, `double` 92
 and `two_symbols` 199, swap `prove` 15 and `reach` 73, align `reach` 2,
-`two_lanes` 178 and `three_lanes` 761.
+`two_lanes` 178 and `three_lanes` 761. The align proofs now OR their
+assertions into one output and run pdr with its CTG option, and the codec's
+two-symbol detection is proved by induction at depth 3, which cut those three
+tasks by 42% to 58% of their CPU time, each measured alone twice. The whole
+`make formal` then passed in 455 s of CPU time (user), on commit f79c18e.
 
 A profile of `top_random` (perf, CORE 8 and full build) puts 85% to 90% of
 the time in the Verilated design, 6% to 7% in the model's row decoder and
@@ -299,8 +300,8 @@ Two build options were measured and not taken:
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 98 top-level entries (minimum and maximum 72 in each), counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in all 120 entries of `dv/tests.list` (98 top-level, on the full, lite and CORE 8 builds, spy, monitor, link timing, rollback and stress tests included), 353,142 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 55c93f4; no entry is listed as a known issue | `make test` |
+| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 120 top-level entries (minimum and maximum 72 in each), counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
+| Output frames against the reference model | every frame equal | every frame equal in all 142 entries of `dv/tests.list` (120 top-level, on the full, lite and CORE 8 builds, spy, monitor, link timing, rollback, contention and stress tests included), 369,633 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 662e149; no entry is listed as a known issue | `make test` |
 | Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,255 frames), with a lane losing alignment across every third swap; 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
@@ -313,7 +314,7 @@ Two build options were measured and not taken:
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s); a correctable row read by the datapath is written back within 3 crossings; the walk of an ended commit runs on to its last row, and with ROLLBACK allowed during it the CAL run finds the hang of the port in 105 steps (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 55c93f4: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (854 of 859 points), branches 99.8% (905 of 907), 90 of 90 cover points hit, over the 98 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 55c93f4, with the 38 exclusions of `dv/coverage/exclusions.tsv` (the report of that run failed on a 39th exclusion, since removed, and passed on the same data without it) | `make test` and `make coverage` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (867 of 872 points), branches 99.8% (911 of 913), 90 of 90 cover points hit, over the 120 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 662e149, with the 38 exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 12 of the 33 layout units pass, 21 are not laid out and none failed its check; over the 12 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,592,172 cells), on the final RTL; lite build +610 ps on older RTL (see below) | `make synth` |
@@ -720,5 +721,5 @@ reedsolo and galois check the codec, NumPy the sums.
 | The interface specification still leaves some meetings open | a ROLLBACK with its access cycle in the phase 0 of a BC0 crossing, a shadow write at the end of a drain, whether a ROLLBACK accepted before the lock crossing swaps at its phase 0, and whether drain crossings are counted while the block is unlocked. The tests keep out of these cycles (see the test plan) |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag; their use of it is checked in simulation only |
 | 11,572 pins break slew or capacitance limits in `make synth` | in the first run 8,467 of 11,456 were set and reset pins of the unbuffered reset net and 2,989 other cell pins; synthesis without placement does not buffer, and the layout, which does, has not been run on the whole design |
-| CI takes more than half an hour | the last clean-clone `.ci/run` took 50 minutes on four cores (commit 55c93f4), and the one before it 75 minutes on two cores (commit 489a9d3), inside the 120-minute limit and two and a half times the half hour the requirements aim at. Most of it is the top-level test runs. At the earlier ratio of wall to CPU time the last run would take about 85 minutes on two cores, which was not measured |
+| CI takes more than half an hour | the last clean-clone `.ci/run` took 62 minutes on four cores of a loaded machine (commit 662e149) and used 10,075 s of CPU time, which is at least 84 minutes on two cores, inside the 120-minute limit but nearly three times the half hour the requirements aim at. Most of it is the simulation of the design in the top-level tests (85 to 90% of their CPU time, see Where the CPU time goes), the 16 spy entries alone about 2,700 s |
 | The protocol model leaves out a second slice sharing the maintenance decoder, a commit armed across a BC0 that is not its target, the banked parameter registers, the epoch and the output frame, resync other than as a CANCEL, a JET datapath that reads only the rows of seeded slots, the last 4 cycles in which a walk holds the port, a commit failing at the check after its walk met an uncorrectable row (the model fails it at once and lets the walk run on), and, with two upsets, reset, table reads, row clears, ROLLBACK and any pair of upsets other than a stuck cell present from the start and one more upset | each run of `make model` must finish in five minutes of CPU time on one thread, and the larger two-upset runs were stopped past that with no error found up to then. The rest are simplifications of the model rather than cuts for time (see Table access protocol model, What the model leaves out) |
