@@ -317,7 +317,7 @@ Two build options were measured and not taken:
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (867 of 872 points), branches 99.8% (911 of 913), 90 of 90 cover points hit, over the 120 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 662e149, with the 38 exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 12 of the 33 layout units pass, 21 are not laid out and none failed its check; over the 12 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,592,172 cells), on the final RTL; lite build +610 ps on older RTL (see below) | `make synth` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,592,172 cells), on the final RTL; lite build +692 ps (1,265,285 cells) | `make synth` and `make synth-lite` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
 with slang), then the top level with the units as black boxes, and times the
@@ -328,9 +328,9 @@ as separate modules (`SYNTH_HIERARCHICAL=1`). The figures below come from
 `make synth` (`SYNTH_CORES=3`) run from scratch on the RTL of commit 3946c93,
 which the final tree has unchanged. The unit syntheses and the timing run took
 about an hour of wall time on a machine shared with layouts, a netlist test and
-a CI run. The lite build (`make synth-report-lite`) was timed before the
-register cut of this release, on the RTL of commit 833a01f. dct_cfg changed
-after its layout in Layout at the reduced size was run.
+a CI run. `make synth-lite` then synthesized and timed the lite build from
+scratch on the same RTL in 25 minutes. dct_cfg changed after its layout in
+Layout at the reduced size was run.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
 | --- | ---: | ---: | --- | ---: | ---: |
@@ -346,7 +346,7 @@ after its layout in Layout at the reduced size was run.
 | dct_mon | 33,829 | 3,599 | | 4,230 | 1688 |
 | dct_spy | 65,156 | 6,613 | 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39 | 89,420 | 1076 |
 | dct_top, full build | 1,592,172 | 143,406 | 71 | 341,968 | 716 |
-| dct_top, lite build | 1,264,239 | 120,260 | 40 | 221,692 | 610 |
+| dct_top, lite build | 1,265,285 | 120,265 | 40 | 221,687 | 692 |
 
 dct_egm was 182,032 cells and 22,077 um2 as one module. Split into child
 modules for layout it is 236,187 cells with the same 14,658 flops, and
