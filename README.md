@@ -329,7 +329,7 @@ as separate modules (`SYNTH_HIERARCHICAL=1`). The figures below come from
 which the final tree has unchanged. The unit syntheses and the timing run took
 about an hour of wall time on a machine shared with layouts, a netlist test and
 a CI run. `make synth-lite` then synthesized and timed the lite build from
-scratch on the same RTL in 25 minutes. dct_cfg changed after its layout in
+scratch on the same RTL in 28 minutes. dct_cfg changed after its layout in
 Layout at the reduced size was run.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) |
