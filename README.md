@@ -17,7 +17,7 @@ its configuration.
 
 This is release 1.0. Every feature below is built and tested, and the
 known-issues list holds no missing feature and no known data corruption or
-hang. One sign-off target is not met: `make pnr` has laid out and passed 12 of
+hang. One sign-off target is not met: `make pnr` has laid out and passed 14 of
 its 33 layout units, and the others have not been laid out (see Known
 issues).
 
@@ -315,7 +315,7 @@ Two build options were measured and not taken:
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s); a correctable row read by the datapath is written back within 3 crossings; the walk of an ended commit runs on to its last row, and with ROLLBACK allowed during it the CAL run finds the hang of the port in 105 steps (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 662e149: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (867 of 872 points), branches 99.8% (911 of 913), 90 of 90 cover points hit, over the 120 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 662e149, with the 38 exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
-| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 12 of the 33 layout units pass, 21 are not laid out and none failed its check; over the 12 the smallest setup slack is +349.4 ps (WC, dct_cfg) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
+| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 14 of the 33 layout units pass, 19 are not laid out and none failed its check; over the 14 the smallest setup slack is +292.8 ps (WC, `dct_egm_store_last`) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,592,172 cells), on the final RTL; lite build +692 ps (1,265,285 cells) | `make synth` and `make synth-lite` |
 
@@ -548,8 +548,8 @@ which are most of the cells of `dct_jet_glue` (8,051 of 8,692) and
 | dct_cal | `dct_cal_layer` | `dct_cal_layer` (64 instances) | 1,376 | pass: setup +708.1 ps WC and +1395.3 ps BC, hold +72.1 ps WC and +44.2 ps BC, 0 DRC, 16 min, 1.3 GB |
 | | `dct_cal_glue` | `dct_cal`, `CORE=8`, `dct_cal_layer` as a black box | 18,580 | not laid out |
 | dct_egm | `dct_egm_store` | `dct_egm_store`, `CORE=8`, `COLS=3` (the two middle eta slices of the row store, all fields) | 9,212 | not laid out |
-| | `dct_egm_store_first` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=2` (first eta slice) | 7,430 | not laid out |
-| | `dct_egm_store_last` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=11` (last eta slice) | 7,430 | not laid out |
+| | `dct_egm_store_first` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=2` (first eta slice) | 7,430 | pass: setup +300.7 ps WC and +699.7 ps BC, hold +49.0 ps WC and +31.0 ps BC, 0 DRC, 35 min, 2.9 GB |
+| | `dct_egm_store_last` | `dct_egm_store`, `CORE=8`, `COLS=3`, `FIRST_COL=11` (last eta slice) | 7,430 | pass: setup +292.8 ps WC and +722.4 ps BC, hold +43.9 ps WC and +27.5 ps BC, 0 DRC, 35 min, 2.9 GB |
 | | `dct_egm_column` | `dct_egm_column`, `CORE=8` | 14,666 | pass: setup +1155.2 ps WC and +1566.8 ps BC, hold +27.6 ps WC and +17.0 ps BC, 0 DRC, 1 h 09 min, 4.6 GB |
 | | `dct_egm_cand` | `dct_egm_cand`, `CORE=8` | 30,786 | not laid out |
 | | `dct_egm_glue` | `dct_egm`, `CORE=8`, the three children above as black boxes | 6,642 | pass: setup +1016.2 ps WC and +1060.5 ps BC, hold +21.0 ps WC and +16.4 ps BC, 0 DRC, 1 h 11 min, 9.6 GB |
@@ -702,7 +702,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | 38 line and branch points are excluded from coverage as uncountable in Verilator or not reached at the top level | constant functions (33 points) run only at elaboration, the `return` arms of dct_spy_ring (4) run but cannot count, and the saturating update of dct_mon_counter is checked only in the monitor unit tests (see Coverage) |
 | Coverage leaves out the unit tests | only the top-level tests are run on coverage builds |
 | dct_out and the JET slice needed the SDC change to get through clock tree synthesis | with port delays timed from the ideal clock, about 580 flops of dct_out and the port-fed flops and macro data pins of the JET slice were 77 to 200 ps short of hold once the tree (about 190 to 240 ps at WC) was built, and hold repair stopped at the buffer limit; with the reference flop both end clock tree synthesis with no hold violation |
-| `make pnr` has laid out 12 of its 33 layout units, and the other 21 have no layout | every unit is under 40,000 cells after synthesis, and each of the 12 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed its check. In this fourth round `dct_jet_strip_max`, `dct_egm_column` and `dct_egm_glue` passed, and the router of `dct_jet_calib` was stopped by the kernel for lack of memory after 85 minutes while other jobs shared the machine. The rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two or three threads of a shared machine, and 14 units have 15,000 to 39,000 cells. dct_cfg was laid out before this release's changes to it (explicit enables on four strobe flops, the CANCEL check and the CAL bank flop of dct_cfg_swap) and has not been laid out again. The miss stays listed with these figures |
+| `make pnr` has laid out 14 of its 33 layout units, and the other 19 have no layout | every unit is under 40,000 cells after synthesis, and each of the 14 passes its check at both corners with 0 router DRC and 0 unrouted nets (figures in Layout at the reduced size); no layout has failed its check. In this fourth round `dct_jet_strip_max`, `dct_egm_column`, `dct_egm_glue`, `dct_egm_store_first` and `dct_egm_store_last` passed (the last two on the final RTL), and the router of `dct_jet_calib` was stopped by the kernel for lack of memory after 85 minutes while other jobs shared the machine. The rest were not run for lack of machine time: a layout took 16 to 21 minutes for 700 to 3,900 cells and 44 minutes to 2 h 49 min for 5,500 to 15,000 cells on two or three threads of a shared machine, and 14 units have 15,000 to 39,000 cells. dct_cfg was laid out before this release's changes to it (explicit enables on four strobe flops, the CANCEL check and the CAL bank flop of dct_cfg_swap) and has not been laid out again. The miss stays listed with these figures |
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | the flops are the same 14,658. The flow's ABC script has no delay target, so each child is mapped for its own shortest delay and the shallow ones (row-store slices, line buffers) mostly for speed; this stays with the split. Part of the sum trees of `dct_egm_column` and `dct_egm_cand` also lose their multi-operand adder at full size through the order in which yosys `wreduce` visits cells; a rewrite with partial sums at their natural widths fixed this for the jet strip sums but not for the e/gamma ring trees, so the e/gamma RTL is unchanged. The four children of `dct_jet_strip` add up to 10,960 more cells at `CORE=8` than the module whole, for the same 7,082 flops (see Measured results) |
 | The units whose die is sized by their port count are mostly empty and have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and `dct_cal_glue` one of 121 um. All four pass pin placement and global placement (see Die size and pin room). `dct_lnk_store` gets a 112 um die on which `place_pins` finds room, but it was not placed for lack of time. The port buffers sit along the edges, the timing-driven placement of `dct_lnk_glue` added 8,517 buffers on long nets, and the placer's own estimate puts its worst 0.5% of routing tiles at 1.75 times their capacity. Whether an 80% pin fill on M4 to M7 routes without DRC, and how long such a route takes, is not known yet |
