@@ -316,7 +316,7 @@ Two build options were measured and not taken:
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 662e149: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (867 of 872 points), branches 99.8% (911 of 913), 90 of 90 cover points hit, over the 120 top-level entries of `dv/tests.list` on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 662e149, with the 38 exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 14 of the 33 layout units pass, 19 are not laid out and none failed its check; over the 14 the smallest setup slack is +292.8 ps (WC, `dct_egm_store_last`) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Layout at the reduced size | `make pnr` |
-| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (685,632 cells, RTL of commit 55c93f4, not run again after the register cut) | `make netlist-test` |
+| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model; `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (684,247 cells, final RTL) | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build including dct_spy and dct_mon (1,592,172 cells), on the final RTL; lite build +692 ps (1,265,285 cells) | `make synth` and `make synth-lite` |
 
 `make synth` synthesizes each unit with the OpenROAD flow scripts (Yosys
@@ -678,18 +678,15 @@ The RTL run itself compares every frame with the reference model.
 dct_spy and dct_mon are units of the test like the others, and dct_cfg is
 synthesized with `SPY_EN=1` as dct_top passes it. The testbench has its own
 model of the spy's fakeram7_2048x39, and the netlist runs name that macro,
-which the layout config leaves out. The last run passed on the RTL of commit
-55c93f4, before the registered CAL read request and bank of commits 567855b
-and 7d738f2, and has not been run since. That RTL had dct_egm and
-`dct_jet_strip` split into child modules and the ROLLBACK refusal in dct_cfg.
-It took 3,663 cycles with 246 APB transfers and 370 output frames (8 of them
-with jets or sums), every control output was known from the release of reset
-on, and every compared output equalled the RTL run, which in turn matched the
-reference model on all 370 frames. The netlist had 685,632 cells (dct_jet 130,548, dct_mem 110,127,
-dct_cal 104,009, dct_egm 65,795, dct_spy 37,114, dct_mon 24,291). The run
-took 29 minutes and 7.5 GB at its peak on a busy machine, with dct_egm
-synthesized again and the other units kept from runs on earlier commits
-whose RTL for them is the same.
+which the layout config leaves out. The last run, from scratch on the RTL of
+commit 3946c93, which the final tree has unchanged, took 3,663 cycles with
+246 APB transfers and 370 output frames (8 of them with jets or sums). Every
+control output was known from the release of reset on, and every compared
+output equalled the RTL run, which in turn matched the reference model on all
+370 frames. The netlist had 684,247 cells (dct_jet 129,696, dct_mem 110,127,
+dct_cal 103,481, dct_sum 96,910, dct_lnk 85,341, dct_egm 65,795, dct_spy
+36,898, dct_mon 24,291). The run took 1 h 38 min and 7.4 GB at its peak on a
+machine shared with a full-size synthesis, layouts and a CI run.
 
 Where a package named in the requirements is served, it is used as named:
 reedsolo and galois check the codec, NumPy the sums.
@@ -706,7 +703,7 @@ reedsolo and galois check the codec, NumPy the sums.
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | no layout contains the wiring between them, and a path from one sub-unit into another is timed only in pieces against the port delays at each end |
 | dct_egm is 236,187 cells at full size in `make synth`, 54,155 more than as one module | the flops are the same 14,658. The flow's ABC script has no delay target, so each child is mapped for its own shortest delay and the shallow ones (row-store slices, line buffers) mostly for speed; this stays with the split. Part of the sum trees of `dct_egm_column` and `dct_egm_cand` also lose their multi-operand adder at full size through the order in which yosys `wreduce` visits cells; a rewrite with partial sums at their natural widths fixed this for the jet strip sums but not for the e/gamma ring trees, so the e/gamma RTL is unchanged. The four children of `dct_jet_strip` add up to 10,960 more cells at `CORE=8` than the module whole, for the same 7,082 flops (see Measured results) |
 | The units whose die is sized by their port count are mostly empty and have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and `dct_cal_glue` one of 121 um. All four pass pin placement and global placement (see Die size and pin room). `dct_lnk_store` gets a 112 um die on which `place_pins` finds room, but it was not placed for lack of time. The port buffers sit along the edges, the timing-driven placement of `dct_lnk_glue` added 8,517 buffers on long nets, and the placer's own estimate puts its worst 0.5% of routing tiles at 1.75 times their capacity. Whether an 80% pin fill on M4 to M7 routes without DRC, and how long such a route takes, is not known yet |
-| `make netlist-test` takes about an hour and 7.5 GB from scratch | the whole `CORE=8` netlist (685,632 cells) is compiled and simulated in Icarus at once |
+| `make netlist-test` takes one to two hours and 7.4 GB from scratch | the whole `CORE=8` netlist (684,247 cells) is compiled and simulated in Icarus at once |
 | Flop-to-port setup checks in `make pnr` are looser than with the first SDC, by the insertion delay of the reference flop | the port delays now start at the clock of one of the unit's own flops, which stands for the neighbour's flop behind a balanced top-level tree; the first SDC charged our tree at the launching flop but gave the receiving flop none. The figure is a model, not a budget from a top-level layout |
 | The port delays of a unit follow one reference flop, not the average of its tree | a port is off by that flop's skew from the rest of the tree (tens of ps); the SDC picks the DFF with the lowest instance name, because the tree does not exist when the SDC is read |
 | The minimum port delays of the units (20 ps in, 0 ps out) are estimates | they stand for a neighbouring unit's flop, since there is no top-level layout to budget them from |
