@@ -50,6 +50,11 @@ Parameters and ports
      - 1
      - Build spy and playback. With 0 the spy window is not mapped and
        ``CAPS.SPY`` reads 0.
+   * - ``TAU_EN``
+     - 1
+     - Build the tau finder. With 0 word 7 of both output lanes is zero,
+       header bit 6 and ``CAPS.TAU`` read 0, and the tau parameters stay
+       mapped and walked.
 
 Derived sizes: ``GRID = CORE + 8``, ``LANES = GRID*GRID/16`` (36 or 16),
 ``POS = GRID*GRID/32`` CAL SRAM positions (18 or 8), core eta and phi run
@@ -417,6 +422,69 @@ the 3 x 3 window (16 towers, 15 bits), and the candidate is isolated when
 The candidate fills slot ``(core phi / 2) * (CORE/2) + core eta / 2``. Its
 fields are ET = E3, core eta and core phi of the seed, iso and fg.
 
+Taus
+----
+
+The tau finder works on the tower total T, because a tau deposits in both
+layers. Around a core tower at grid (eta, phi), C3 is the sum of T over the
+3 x 3 window, and the strips N and S are the sums of T over eta - 1 to
+eta + 1 in the rows ``phi + 2`` and ``phi - 2``. The magnetic field spreads the
+decay products in phi, so the cluster takes the larger strip:
+
+.. code-block:: text
+
+   side = 1 if N >= S else 0              (N wins a tie)
+   C    = C3 + (N if side else S)         (15 bits, cannot overflow)
+
+A core tower is a tau seed when all of these hold:
+
+- ``T > 0`` and ``T >= TAU_SEED_THR``;
+- its SPIKE flag is 0;
+- for each tower at offset (de, dp) in the 3 x 5 footprint (de from -1 to
+  +1, dp from -2 to +2), T is strictly greater than that tower's T when
+  ``dp > 0`` or (``dp == 0`` and ``de > 0``), and greater or equal otherwise.
+
+.. code-block:: text
+
+        de=-1  de=0  de=+1
+   dp=+2   >     >     >
+   dp=+1   >     >     >
+   dp= 0   >=   seed   >
+   dp=-1   >=   >=    >=
+   dp=-2   >=   >=    >=
+
+The test covers the whole footprint of the cluster, not only the 3 x 3
+window, so a deposit split in phi seeds once. Two seeds are at least 2 towers
+apart in eta or 3 in phi, and every 2 x 2 block of the core holds at most
+one seed.
+
+The window sum W is the sum of T over the 7 x 7 window centred on the seed
+(17 bits), and the isolation sum is ``I = W - C`` (the 37 towers of the window
+outside the cluster, 17 bits). The candidate is isolated when
+
+.. code-block:: text
+
+   I <= TAU_ISO_FLOOR  or  I * 128 <= C * TAU_ISO_RATIO     (TAU_ISO_RATIO is u1.7)
+
+Every seed gives a candidate. Its fields are ET = ``min(C, 16383)`` (14 bits),
+the seed's core eta and core phi, iso and side, and it fills slot
+``(core phi / 2) * (CORE/2) + core eta / 2``. The windows reach at most 3
+towers from a core tower, so they stay inside the halo and need no edge rule.
+Masked towers and the towers of a bad lane count with T = 0 like any other.
+
+For example, take the seed at core (eta 5, phi 8) with T = 60, its neighbours
+(4, 8) = 10, (6, 8) = 12, (5, 9) = 20 and (5, 7) = 8, the N strip (4, 10) = 3
+and (5, 10) = 15, the S strip (5, 6) = 6, and two more towers in the 7 x 7
+window, (8, 8) = 5 and (5, 11) = 4, with every other tower at 0. Then C3 =
+110, N = 18 and S = 6, so side = 1 and C = 128, W = 143 and I = 15. With
+``TAU_ISO_FLOOR`` = 8 and ``TAU_ISO_RATIO`` = 0x20, I is above the floor but
+``15 * 128 = 1920 <= 128 * 32 = 4096``, so the candidate is isolated. It fills
+slot ``4 * 8 + 2 = 34`` at CORE 16 and goes out as the record 0xE14080 (ET
+128, eta 5, phi 8, iso 1, side 1). If (5, 6) held 40 instead of 6, it would
+be no seed, because 40 is not greater than the 60 at ``dp = +2`` from it, and
+the one candidate at (5, 8) would take S = 40 as its strip (side 0, C = 150,
+W = 177, I = 27).
+
 Jets
 ----
 
@@ -497,9 +565,10 @@ meaning.
 Sorting
 -------
 
-Jets and e/gamma candidates are sorted separately by ET, highest first. Valid
-entries come before invalid ones, and among equal ET the lower slot comes
-first. The 12 first entries are sent. An invalid entry is sent as zero.
+Jets, e/gamma candidates and taus are sorted separately by ET, highest first.
+Valid entries come before invalid ones, and among equal ET the lower slot
+comes first. The 12 first jets and e/gamma candidates and the 4 first taus are
+sent. An invalid entry is sent as zero.
 
 Output frames
 -------------
@@ -530,7 +599,7 @@ Both lanes start with the same header word.
    * - [7]
      - zero
    * - [6]
-     - zero
+     - TAU, the build has the tau finder
    * - [5]
      - EGM, the build has the e/gamma finder
    * - [4]
@@ -545,8 +614,8 @@ Both lanes start with the same header word.
      - CONFIGURED, the crossing's bank was made active by a commit
 
 Words 1 to 6 hold a payload ``P[383:0]`` (word 1+k holds ``P[64k+63:64k]``),
-word 7 is zero and word 8 holds the CRC-16 of words 0 to 7 in [15:0] with
-[63:16] zero.
+word 7 holds two taus and word 8 holds the CRC-16 of words 0 to 7 in [15:0]
+with [63:16] zero.
 
 Lane 0 payload: jet i (rank i = 0..11) at ``P[24i+23:24i]`` with [15:0] ET,
 [19:16] core eta, [23:20] core phi. Then ET at ``P[307:288]``, HT at
@@ -556,6 +625,11 @@ Lane 0 payload: jet i (rank i = 0..11) at ``P[24i+23:24i]`` with [15:0] ET,
 Lane 1 payload: the lane-bad map at ``P[35:0]`` (bit l for lane l), then
 e/gamma candidate i at ``P[36+24i+23:36+24i]`` with [13:0] ET, [17:14] core
 eta, [21:18] core phi, [22] iso, [23] fg. The rest is zero.
+
+Word 7 of lane 0 holds taus 0 and 1, and word 7 of lane 1 taus 2 and 3, the
+lower rank in [23:0] and the higher in [47:24], with [63:48] zero. A tau is
+[13:0] ET, [17:14] core eta, [21:18] core phi, [22] iso, [23] side (1 = N).
+Without the tau finder word 7 is zero.
 
 Table memory
 ------------
@@ -770,7 +844,7 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - CAPS
      - RO
      - build
-     - [0] EGM, [1] SPY, [15:8] LANES, [23:16] CORE
+     - [0] EGM, [1] SPY, [2] TAU, [15:8] LANES, [23:16] CORE
    * - 0x010
      - LINK_CTRL
      - W1
@@ -858,12 +932,12 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - PARAM_A
      - RW
      - see below
-     - banked parameters of bank A, 9 words
+     - banked parameters of bank A, 12 words
    * - 0x180
      - PARAM_B
      - RW
      - see below
-     - banked parameters of bank B, 9 words
+     - banked parameters of bank B, 12 words
    * - 0x200
      - MON window
      - see `Counters and interrupt`_
@@ -1038,6 +1112,24 @@ Banked parameters (word offset within PARAM_A or PARAM_B):
      - [6:0]
      - 0
      - ring row of core row 0, 0 to 79
+   * - 9
+     - TAU_SEED_THR
+     - [10:0]
+     - 8
+     - tower ET
+   * - 10
+     - TAU_ISO_FLOOR
+     - [15:0]
+     - 8
+     - tower ET
+   * - 11
+     - TAU_ISO_RATIO
+     - [7:0]
+     - 0x20
+     - u1.7
+
+The tau words are mapped, reset and walked in every build, as the e/gamma
+words are, so the checksum covers the same 12 words whatever the build.
 
 A C header with these offsets and fields is in ``sw/dct_regs.h``.
 
@@ -1157,7 +1249,7 @@ locked. The block walks the shadow bank (waiting while it is still in use) and
 feeds a CRC-32 with the corrected data, then compares it with COMMIT_CRC. The
 CRC is CRC-32/ISO-HDLC (Python ``zlib.crc32``) over this byte sequence:
 every CAL row in order, words 0 to 6, then every JET row, words 0 to 6, then
-the 9 words of the shadow PARAM block, each 32-bit word least significant byte
+the 12 words of the shadow PARAM block, each 32-bit word least significant byte
 first, exactly as APB reads return them.
 
 The check takes the first of these that applies:
@@ -1215,7 +1307,7 @@ none in phase 8. The cycles of a commit are named as follows.
    * - ``I_L``
      - the last read, ``k = N - 1``
    * - Q
-     - the check, ``I_L + 15``
+     - the check, ``I_L + 18``
 
 Read k is CAL row k for k below ``GRID*GRID/4`` and JET row
 ``k - GRID*GRID/4`` after that, so N is ``GRID*GRID/4 + CORE*8`` (272 at
@@ -1237,7 +1329,7 @@ Read k sees the SRAM content of the edge of ``I_k``, so an upset injected
 before that edge is found by it and a later one is not. Its event cycle is
 ``E = I_k + 6`` and it counts as an APB read of the shadow bank (see `Memory
 counts`_). An uncorrectable row does not stop the walk. The CRC of the shadow
-PARAM block is added in cycles ``I_L + 6`` to ``I_L + 14`` and the check of
+PARAM block is added in cycles ``I_L + 6`` to ``I_L + 17`` and the check of
 `Commit`_ is made in cycle Q, where O is the value that a read of ORBIT with
 access cycle Q returns.
 
@@ -1323,11 +1415,11 @@ CORE 8.
      - ``P0_(m+34) + 6``
      - ``P0_(m+16) + 6``
    * - Q, O is the orbit of crossing
-     - ``P0_(m+36) + 3``, ``m + 36``
-     - ``P0_(m+18) + 3``, ``m + 18``
+     - ``P0_(m+36) + 6``, ``m + 36``
+     - ``P0_(m+18) + 6``, ``m + 18``
    * - RESULT, c of ``TRIG_COMMIT_FAIL``
-     - ``P0_(m+36) + 4``
-     - ``P0_(m+18) + 4``
+     - ``P0_(m+36) + 7``
+     - ``P0_(m+18) + 7``
 
 If JET row 5 of the shadow is uncorrectable, ``TRIG_MEM_UE`` has its event
 cycle at the E of that read and RESULT shows UE only in the last row of the

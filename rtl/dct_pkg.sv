@@ -69,6 +69,19 @@ package dct_pkg;
   localparam int RATIO_W = 8;
   localparam int RATIO_FRAC = 7;
 
+  // Taus
+  localparam int TAU_ET_W = 14;
+  localparam int TAU_STRIP_W = TOWER_ET_W + 2;
+  localparam int TAU_C3_W = TOWER_ET_W + 4;
+  localparam int TAU_CLUSTER_W = TOWER_ET_W + 4;
+  localparam int TAU_WINDOW_W = TOWER_ET_W + 6;
+  localparam int TAU_ISO_W = TOWER_ET_W + 6;
+  localparam int TAU_FLOOR_W = 16;
+  localparam int TAU_ETA_REACH = 1;
+  localparam int TAU_PHI_REACH = 2;
+  localparam int TAU_ISO_REACH = 3;
+  localparam int TAU_TOP_N = 4;
+
   // Jets
   localparam int JET_RAW_W = 18;
   localparam int JET_STRIP_W = 15;
@@ -159,7 +172,23 @@ package dct_pkg;
   localparam logic [APB_ADDR_W-1:0] WIN_JET_A = 16'h6000;
   localparam logic [APB_ADDR_W-1:0] WIN_CAL_B = 16'h8000;
   localparam logic [APB_ADDR_W-1:0] WIN_JET_B = 16'hA000;
-  localparam int PARAM_WORDS = 9;
+  localparam int PARAM_WORDS = 12;
+
+  // CAPS fields
+  localparam int CAPS_EGM = 0;
+  localparam int CAPS_SPY = 1;
+  localparam int CAPS_TAU = 2;
+  localparam int CAPS_LANES_LSB = 8;
+  localparam int CAPS_CORE_LSB = 16;
+
+  // Output header flags
+  localparam int HDR_CONFIGURED = 0;
+  localparam int HDR_MEM_UE = 1;
+  localparam int HDR_PLAYBACK = 2;
+  localparam int HDR_LANE_BAD = 3;
+  localparam int HDR_BANK = 4;
+  localparam int HDR_EGM = 5;
+  localparam int HDR_TAU = 6;
 
   // Spy registers
   localparam logic [APB_ADDR_W-1:0] REG_SPY_CTRL = 16'h0400;
@@ -287,6 +316,9 @@ package dct_pkg;
   localparam int PAR_SUM_TOWER_THR = 6;
   localparam int PAR_HT_THR = 7;
   localparam int PAR_PHI_OFFSET = 8;
+  localparam int PAR_TAU_SEED_THR = 9;
+  localparam int PAR_TAU_ISO_FLOOR = 10;
+  localparam int PAR_TAU_ISO_RATIO = 11;
 
   // Commit results
   typedef enum logic [3:0] {
@@ -347,6 +379,9 @@ package dct_pkg;
     logic [TOWER_ET_W-1:0] sum_tower_thr;
     logic [JET_ET_W-1:0] ht_thr;
     logic [PHI_OFFSET_W-1:0] phi_offset;
+    logic [TOWER_ET_W-1:0] tau_seed_thr;
+    logic [TAU_FLOOR_W-1:0] tau_iso_floor;
+    logic [RATIO_W-1:0] tau_iso_ratio;
   } dct_params_t;
 
   localparam dct_params_t PARAMS_RESET = '{
@@ -358,7 +393,10 @@ package dct_pkg;
       pu_factor: PU_FACTOR_W'('h60),
       sum_tower_thr: TOWER_ET_W'(1),
       ht_thr: JET_ET_W'(16),
-      phi_offset: PHI_OFFSET_W'(0)
+      phi_offset: PHI_OFFSET_W'(0),
+      tau_seed_thr: TOWER_ET_W'(8),
+      tau_iso_floor: TAU_FLOOR_W'(8),
+      tau_iso_ratio: RATIO_W'('h20)
   };
 
   // e/gamma candidate
@@ -370,6 +408,16 @@ package dct_pkg;
     logic [CORE_ETA_W-1:0] eta;
     logic [EG_ET_W-1:0] et;
   } dct_eg_cand_t;
+
+  // Tau candidate, side 1 when the N strip was taken
+  typedef struct packed {
+    logic valid;
+    logic side;
+    logic iso;
+    logic [CORE_PHI_W-1:0] phi;
+    logic [CORE_ETA_W-1:0] eta;
+    logic [TAU_ET_W-1:0] et;
+  } dct_tau_cand_t;
 
   // Calibrated jet
   typedef struct packed {

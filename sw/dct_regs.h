@@ -111,6 +111,7 @@
 /* CAPS */
 #define DCT_CAPS_EGM (1u << 0)
 #define DCT_CAPS_SPY (1u << 1)
+#define DCT_CAPS_TAU (1u << 2)
 #define DCT_CAPS_LANES(v) (((v) >> 8) & 0xFFu)
 #define DCT_CAPS_CORE(v) (((v) >> 16) & 0xFFu)
 
@@ -163,7 +164,10 @@
 #define DCT_PAR_SUM_TOWER_THR 0x18u
 #define DCT_PAR_HT_THR        0x1Cu
 #define DCT_PAR_PHI_OFFSET    0x20u
-#define DCT_PARAM_WORDS       9u
+#define DCT_PAR_TAU_SEED_THR  0x24u
+#define DCT_PAR_TAU_ISO_FLOOR 0x28u
+#define DCT_PAR_TAU_ISO_RATIO 0x2Cu
+#define DCT_PARAM_WORDS       12u
 
 /* Spy registers (present when CAPS.SPY is set) */
 #define DCT_REG_SPY_CTRL       0x0400u
