@@ -81,6 +81,9 @@ struct Params {
   uint32_t sum_tower_thr = 1;
   uint32_t ht_thr = 16;
   uint32_t phi_offset = 0;
+  uint32_t tau_seed_thr = 8;
+  uint32_t tau_iso_floor = 8;
+  uint32_t tau_iso_ratio = 0x20;
   uint32_t word(int index) const;
   void set_word(int index, uint32_t value);
 };

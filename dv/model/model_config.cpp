@@ -18,8 +18,11 @@ constexpr uint32_t kResultCancelled = DCT_RESULT_CANCELLED;
 constexpr uint32_t kResultRollback = DCT_RESULT_ROLLBACK;
 constexpr int kDrainCrossings = 9;
 constexpr uint64_t kMemDecodeCycles = 6;  // a read's event cycle E is I + 6
+constexpr int kParamWords = DCT_PARAM_WORDS;
+// The PARAM block goes into the CRC one word a cycle from I_L + 6, so Q is I_L + 18
+constexpr uint64_t kCheckAfterLast = 6 + kParamWords;
 
-const uint32_t kParamWidth[9] = {8, 10, 8, 8, 11, 8, 11, 16, 7};
+const uint32_t kParamWidth[kParamWords] = {8, 10, 8, 8, 11, 8, 11, 16, 7, 11, 16, 8};
 
 uint32_t strobe_mask(uint8_t strb) {
   uint32_t mask = 0;
@@ -58,14 +61,16 @@ ApbResult read_response(uint32_t value, uint32_t mask = 0xFFFFFFFFu) {
 }  // namespace
 
 uint32_t Params::word(int index) const {
-  const uint32_t* fields[9] = {&epoch, &eg_seed_thr, &eg_he_ratio, &eg_iso_ratio, &jet_seed_thr,
-                               &pu_factor, &sum_tower_thr, &ht_thr, &phi_offset};
+  const uint32_t* fields[kParamWords] = {&epoch,        &eg_seed_thr,  &eg_he_ratio,   &eg_iso_ratio,
+                                         &jet_seed_thr, &pu_factor,    &sum_tower_thr, &ht_thr,
+                                         &phi_offset,   &tau_seed_thr, &tau_iso_floor, &tau_iso_ratio};
   return *fields[index];
 }
 
 void Params::set_word(int index, uint32_t value) {
-  uint32_t* fields[9] = {&epoch, &eg_seed_thr, &eg_he_ratio, &eg_iso_ratio, &jet_seed_thr,
-                         &pu_factor, &sum_tower_thr, &ht_thr, &phi_offset};
+  uint32_t* fields[kParamWords] = {&epoch,        &eg_seed_thr,  &eg_he_ratio,   &eg_iso_ratio,
+                                   &jet_seed_thr, &pu_factor,    &sum_tower_thr, &ht_thr,
+                                   &phi_offset,   &tau_seed_thr, &tau_iso_floor, &tau_iso_ratio};
   *fields[index] = value & ((1u << kParamWidth[index]) - 1);
 }
 
@@ -167,7 +172,7 @@ uint32_t DctModel::walk_crc(int bank, bool& ue) const {
       for (int w = 0; w < 7; ++w) feed(codec::get_field(data, 32 * w, w == 6 ? 30 : 32));
     }
   }
-  for (int w = 0; w < 9; ++w) feed(params_[bank].word(w));
+  for (int w = 0; w < kParamWords; ++w) feed(params_[bank].word(w));
   return crc;
 }
 
@@ -357,8 +362,9 @@ void DctModel::commit_finish(uint32_t result, uint64_t late, uint64_t early) {
 // Checksum walk, by the cycle rules of the specification. A walk waits for
 // the shadow to leave use (W), is granted the port from W + 1 once no APB
 // transfer is in its access phase and no earlier walk holds it (G), and reads
-// one row in every cycle of phases 0 to 7 from G + 2. The check is made in
-// Q = I_L + 15 and shows from Q + 1.
+// one row in every cycle of phases 0 to 7 from G + 2. The 12 PARAM words
+// follow in I_L + 6 to I_L + 17, the check is made in Q = I_L + 18 and shows
+// from Q + 1.
 //
 // Walk cycles are specification cycles. The model's phase counter, however,
 // runs phase0_offset - 2 cycles behind (one cycle once the offset has been
@@ -454,12 +460,13 @@ void DctModel::walk_cycle() {
         }
         break;
       case WalkStage::kCheck:
-        if (now_ == walk.last + 15 + shift) walk_check(walk);
+        if (now_ == walk.last + kCheckAfterLast + shift) walk_check(walk);
         break;
     }
     reading |= walk.stage == WalkStage::kReading || walk.stage == WalkStage::kWaitGrant;
   }
-  while (!walks_.empty() && walks_.front().stage == WalkStage::kCheck && now_ >= walks_.front().last + 15 + shift)
+  while (!walks_.empty() && walks_.front().stage == WalkStage::kCheck &&
+         now_ >= walks_.front().last + kCheckAfterLast + shift)
     walks_.pop_front();
 }
 
@@ -488,7 +495,7 @@ void DctModel::walk_read(WalkRun& walk) {
 }
 
 void DctModel::walk_check(WalkRun& walk) {
-  for (int w = 0; w < 9; ++w) {
+  for (int w = 0; w < kParamWords; ++w) {
     uint32_t word = params_[walk.bank].word(w);
     uint8_t bytes[4] = {static_cast<uint8_t>(word), static_cast<uint8_t>(word >> 8),
                         static_cast<uint8_t>(word >> 16), static_cast<uint8_t>(word >> 24)};
@@ -507,7 +514,7 @@ void DctModel::walk_check(WalkRun& walk) {
     result = kResultPast;
   }
   walk.for_commit = false;
-  uint64_t shown = walk.last + 16;
+  uint64_t shown = walk.last + kCheckAfterLast + 1;
   decision_ = {true, result, shown, walk.crc, !walk.ue};
   if (result && ue_window_ && spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL))
     note_problem("a UE result that a scrub read may show early, with the commit-fail trigger enabled");
@@ -522,7 +529,7 @@ void DctModel::open_ue_window(const WalkRun& walk) {
   if (ue_window_) return;
   ue_window_ = true;
   ue_early_ = walk.last + 6;
-  ue_late_ = walk.last + 16;
+  ue_late_ = walk.last + kCheckAfterLast + 1;
 }
 
 bool DctModel::commit_ue_certain() const {

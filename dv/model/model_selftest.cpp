@@ -363,7 +363,7 @@ uint32_t core_sum(const std::vector<uint32_t>& raw, int grid, bool identity) {
   return sum;
 }
 
-uint32_t shadow_crc(DctModel& model, int bank) {
+uint32_t shadow_crc(DctModel& model, int bank, uint32_t param_words = DCT_PARAM_WORDS) {
   uint32_t crc = 0;
   auto feed = [&](uint16_t addr) {
     ApbResult result = model.apb_read(addr);
@@ -375,7 +375,7 @@ uint32_t shadow_crc(DctModel& model, int bank) {
     for (int w = 0; w < 7; ++w) feed(static_cast<uint16_t>(DCT_WIN_CAL(bank) + 32 * row + 4 * w));
   for (int row = 0; row < model.table_rows(1); ++row)
     for (int w = 0; w < 7; ++w) feed(static_cast<uint16_t>(DCT_WIN_JET(bank) + 32 * row + 4 * w));
-  for (int w = 0; w < 9; ++w) feed(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w));
+  for (uint32_t w = 0; w < param_words; ++w) feed(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w));
   return crc;
 }
 
@@ -439,8 +439,9 @@ void test_top(int core) {
   check(!model.apb_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, 0xF).slverr, tag + "COMMIT accepted");
   check(model.apb_write(DCT_REG_COMMIT_CRC, 0, 0xF).slverr, tag + "COMMIT_CRC refused while pending");
   for (int i = 0; i < 9 * 60 && model.commit_walking(); ++i) step(1);
-  // two crossings on, away from the BC0 crossing where CFG_STATUS is left open
+  // two crossings on and in mid-crossing, away from a phase 0 where CFG_STATUS is left open
   step(18);
+  while (model.phase() != 4) step(1);
   uint32_t mask = 0;
   ApbResult status = model.apb_read(DCT_REG_CFG_STATUS);
   mask = status.rdata_mask;
@@ -729,6 +730,111 @@ void test_config() {
   check(restart, "config: output restarts at BCN 2 after the relock");
 }
 
+// PARAM words 9 to 11: reset values, field widths, strobes and the bank rules
+void test_param_words() {
+  Bench bench(8);
+  const uint16_t tau[3] = {DCT_PAR_TAU_SEED_THR, DCT_PAR_TAU_ISO_FLOOR, DCT_PAR_TAU_ISO_RATIO};
+  const uint32_t reset[3] = {8, 8, 0x20};
+  const uint32_t full[3] = {0x7FF, 0xFFFF, 0xFF};
+  bench.run(50);
+  for (int bank = 0; bank < 2; ++bank) {
+    for (int i = 0; i < 3; ++i) {
+      ApbResult result = bench.read(static_cast<uint16_t>(DCT_REG_PARAM(bank) + tau[i]));
+      check(!result.slverr && result.rdata == reset[i],
+            "param words: bank " + std::to_string(bank) + " word " + std::to_string(9 + i) + " resets to " + hex(reset[i]));
+    }
+  }
+  check(bench.read(DCT_REG_PARAM_B + 4 * DCT_PARAM_WORDS).slverr, "param words: word 12 is not mapped");
+  check(bench.write(DCT_REG_PARAM_B + 4 * DCT_PARAM_WORDS, 1).slverr, "param words: word 12 is not written");
+
+  // bank A is active after reset, bank B the shadow
+  for (int i = 0; i < 3; ++i) {
+    uint16_t shadow = static_cast<uint16_t>(DCT_REG_PARAM_B + tau[i]);
+    uint16_t active = static_cast<uint16_t>(DCT_REG_PARAM_A + tau[i]);
+    std::string word = "param words: word " + std::to_string(9 + i);
+    check(!bench.write(shadow, 0xFFFFFFFFu).slverr, word + " written in the shadow");
+    check(bench.read(shadow).rdata == full[i], word + " reads " + hex(full[i]) + " after all ones");
+    check(bench.write(active, 0).slverr, word + " refused in the active bank");
+    check(bench.read(active).rdata == reset[i], word + " of the active bank unchanged");
+  }
+  check(!bench.model.apb_write(DCT_REG_PARAM_B + DCT_PAR_TAU_ISO_FLOOR, 0x12345678u, 0x1).slverr &&
+            bench.read(DCT_REG_PARAM_B + DCT_PAR_TAU_ISO_FLOOR).rdata == 0xFF78u,
+        "param words: TAU_ISO_FLOOR takes only the strobed byte");
+  check(!bench.model.apb_write(DCT_REG_PARAM_B + DCT_PAR_TAU_SEED_THR, 0x00000500u, 0x2).slverr &&
+            bench.read(DCT_REG_PARAM_B + DCT_PAR_TAU_SEED_THR).rdata == 0x5FFu,
+        "param words: TAU_SEED_THR keeps bits [10:0] of the merged word");
+  check(bench.model.params(1).tau_iso_ratio == 0xFF && bench.model.params(0).tau_iso_ratio == 0x20,
+        "param words: TAU_ISO_RATIO of each bank");
+}
+
+// The commit of the walk timing example: COMMIT with access cycle P0_m + 3
+// at BCN 40 of orbit 7 with ORBIT_LEN 64 and a target orbit of 8. The check
+// is made in Q = P0_(m+36) + 6 at CORE 16 and P0_(m+18) + 6 at CORE 8, so
+// RESULT or ARMED shows from Q + 1. With a checksum over 9 PARAM words the
+// commit fails with MISMATCH instead.
+void test_walk_example(int core, bool nine_words) {
+  std::string tag = "walk example CORE " + std::to_string(core) + (nine_words ? ", 9 words: " : ": ");
+  Bench bench(core);
+  bench.orbit_len = 64;
+  for (int l = 0; l < bench.model.lanes(); ++l) bench.skew[l] = l % 3;
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, 64);
+  bench.write(DCT_REG_ORBIT_PRESET, 7);
+  bench.run(200);
+  check(bench.model.locked(), tag + "locked");
+
+  // shadow B with a new epoch and tau words
+  bench.write(DCT_REG_PARAM_B + DCT_PAR_EPOCH, 0x5C);
+  bench.write(DCT_REG_PARAM_B + DCT_PAR_TAU_SEED_THR, 0x123);
+  bench.write(DCT_REG_PARAM_B + DCT_PAR_TAU_ISO_FLOOR, 0xBEEF);
+  bench.write(DCT_REG_PARAM_B + DCT_PAR_TAU_ISO_RATIO, 0x41);
+  uint32_t walked = shadow_crc(bench.model, 1);
+  bench.write(DCT_REG_COMMIT_CRC, nine_words ? shadow_crc(bench.model, 1, 9) : walked);
+  bench.write(DCT_REG_COMMIT_ORBIT, 8);
+
+  // phase 4 of the crossing with BCN 40, so the last edge is P0_m + 4
+  uint32_t bcn = 0;
+  for (int i = 0; i < 200 && bcn != 40; ++i) {
+    do bench.run(1);
+    while (bench.model.phase() != 4);
+    bcn = bench.read(DCT_REG_BCN).rdata;
+  }
+  uint32_t orbit = bench.read(DCT_REG_ORBIT).rdata;
+  check(bcn == 40 && orbit == 7, tag + "crossing m is BCN 40 of orbit 7");
+  uint64_t p0_m = bench.cycle - 1 - 4;
+  bench.model.apb_access(p0_m + 3);
+  check(!bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT).slverr, tag + "COMMIT accepted");
+
+  uint64_t q = p0_m + 9 * static_cast<uint64_t>(core == 16 ? 36 : 18) + 6;
+  auto status_at = [&](uint64_t access) {
+    bench.run(static_cast<int>(access + 2 - bench.cycle));
+    bench.model.apb_access(access);
+    return bench.status();
+  };
+  uint32_t before = status_at(q);
+  uint32_t after = status_at(q + 1);
+  check((before & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) == DCT_CFG_STATUS_BUSY &&
+            DCT_CFG_STATUS_RESULT(before) == DCT_RESULT_NONE,
+        tag + "walking in Q, CFG_STATUS " + hex(before));
+  check(bench.read(DCT_REG_WALK_CRC).rdata == walked, tag + "WALK_CRC over 12 PARAM words");
+  if (nine_words) {
+    check(!(after & DCT_CFG_STATUS_BUSY) && DCT_CFG_STATUS_RESULT(after) == DCT_RESULT_MISMATCH,
+          tag + "MISMATCH from Q + 1, CFG_STATUS " + hex(after));
+  } else if (core == 16) {
+    check(!(after & DCT_CFG_STATUS_BUSY) && DCT_CFG_STATUS_RESULT(after) == DCT_RESULT_PAST,
+          tag + "PAST from Q + 1, crossing m + 36 is in orbit 8, CFG_STATUS " + hex(after));
+  } else {
+    check((after & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) == (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED),
+          tag + "armed from Q + 1, crossing m + 18 is BCN 58 of orbit 7, CFG_STATUS " + hex(after));
+    bench.run_until_orbit(9);
+    bench.settle();
+    uint32_t swapped = bench.status();
+    check(DCT_CFG_STATUS_RESULT(swapped) == DCT_RESULT_OK && DCT_CFG_STATUS_EPOCH(swapped) == 0x5C &&
+              bench.model.params(bench.model.active_bank()).tau_iso_floor == 0xBEEF,
+          tag + "swap at orbit 8 to epoch 0x5C, CFG_STATUS " + hex(swapped));
+  }
+}
+
 void test_lock() {
   // a late lane shuts the event out until it is masked or FORCE_LOCK is set
   Bench bench(8);
@@ -823,6 +929,10 @@ int main(int argc, char** argv) {
   test_top(16);
   test_top(8);
   test_config();
+  test_param_words();
+  test_walk_example(16, false);
+  test_walk_example(8, false);
+  test_walk_example(16, true);
   test_lock();
   test_repair_and_scrub();
   std::printf("model self-test: %d checks, %d failures\n", checks, failures);

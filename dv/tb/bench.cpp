@@ -670,7 +670,7 @@ void Bench::load_shadow(const Config& config, int apb_rows) {
       }
     }
   }
-  for (int w = 0; w < 9; ++w) {
+  for (uint32_t w = 0; w < DCT_PARAM_WORDS; ++w) {
     if (!write(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w), config.params.word(w)))
       error("parameter write refused, word " + std::to_string(w));
   }

@@ -110,7 +110,8 @@ void test_netlist(Bench& bench) {
       }
     }
   }
-  for (int w = 0; w < 9; ++w) bench.write(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w), config.params.word(w));
+  for (uint32_t w = 0; w < DCT_PARAM_WORDS; ++w)
+    bench.write(static_cast<uint16_t>(DCT_REG_PARAM(bank) + 4 * w), config.params.word(w));
   bench.dump_config(config);
   bench.commit();
   bench.run_crossings(crossings(bench, 12));
@@ -783,7 +784,8 @@ void test_commit_random(Bench& bench) {
                   static_cast<uint8_t>(pick(rng, 1, 15)));
     }
     dct::Params params = random_params(rng);
-    for (int w = 0; w < 9; ++w) bench.write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * w), params.word(w));
+    for (uint32_t w = 0; w < DCT_PARAM_WORDS; ++w)
+      bench.write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * w), params.word(w));
     int ahead = pick(rng, 2, 3) + 120 / kOrbit;
     if (i % 3 == 2) {
       // a lane loses alignment across the swap and relocks at a later BC0
@@ -1033,7 +1035,7 @@ void test_apb_timing(Bench& bench) {
                                 DCT_REG_COMMIT_ORBIT, DCT_REG_WALK_CRC,      DCT_REG_TABLE_CLEAR};
   auto sweep = [&] {
     for (uint16_t address : registers) bench.read(address);
-    for (int w = 0; w < 9; ++w) {
+    for (uint32_t w = 0; w < DCT_PARAM_WORDS; ++w) {
       bench.read(static_cast<uint16_t>(DCT_REG_PARAM_A + 4 * w));
       bench.read(static_cast<uint16_t>(DCT_REG_PARAM_B + 4 * w));
     }

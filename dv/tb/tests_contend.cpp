@@ -70,7 +70,7 @@ Walk walk_from_grant(Bench& bench, uint64_t grant) {
   uint64_t reads = static_cast<uint64_t>(bench.grid() * bench.grid() / 4 + bench.core() * 8);
   uint64_t phase = static_cast<uint64_t>(phase_of(bench, walk.first));
   walk.last = walk.first + (reads - 1) + (phase + reads - 1) / 8;
-  walk.check = walk.last + 15;
+  walk.check = walk.last + 18;
   return walk;
 }
 
@@ -112,14 +112,16 @@ void prepare_commit(Bench& bench, uint32_t epoch, uint32_t target, bool good_crc
 //
 // The target is the BC0 crossing s, so the decision point is the phase 8 in
 // P0_s - 1. The COMMIT is placed so that Q falls d cycles from there. With
-// Q at or before the decision point the commit arms and swaps at s; with Q in
+// Q before the decision point the commit arms and swaps at s; with Q in
 // phase 0 of s or later, O is already the target orbit and the commit fails
-// with PAST. Q can never fall in a phase 5, so d runs from -2 to 2.
+// with PAST. Q is 18 cycles after the last walk read, in the same phase as
+// that read, so it never falls in a phase 8 and d = 0 cannot be placed. The
+// cycles on both sides of the decision point are d = -1 and d = 1.
 void test_check_decision(Bench& bench) {
   lock(bench);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
   uint32_t epoch = 0x40;
-  for (int d = -2; d <= 2; ++d) {
+  for (int d : {-2, -1, 1, 2}) {
     wait_shadow_free(bench);
     int active = bench.model().active_bank();
     int shadow = bench.shadow_bank();

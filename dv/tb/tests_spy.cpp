@@ -358,7 +358,7 @@ void test_capture_mem_ue(Bench& bench) {
 // Failed commits: MISMATCH, then PAST. The result cycle comes from the walk
 // timing of the specification: the walk is granted in C + 1 (no APB transfer
 // then), reads from the first cycle of phase 0 to 7 at or after C + 3, one row
-// in every such cycle, and RESULT shows from I_L + 16, the event cycle c.
+// in every such cycle, and RESULT shows from I_L + 19, the event cycle c.
 void test_capture_commit(Bench& bench) {
   physics(bench);
   bring_up(bench, kOrbit);
@@ -391,7 +391,7 @@ void test_capture_commit(Bench& bench) {
       ++read;
       while (phase(read) == 8) ++read;
     }
-    uint64_t shown = read + 16;
+    uint64_t shown = read + 19;
     bench.note("COMMIT pready " + std::to_string(accepted) + ", last walk read " + std::to_string(read) +
                ", RESULT from " + std::to_string(shown));
 
