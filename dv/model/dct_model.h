@@ -275,6 +275,7 @@ class DctModel {
     bool rollback_pending = false;
     int drain_count = 0;
     uint32_t result = 0;
+    uint64_t swap_phase0 = 0;  // phase 0 of the last swap, in cycles of the specification
   };
 
   enum class CommitState { kIdle, kWalking, kArmed };
@@ -355,6 +356,7 @@ class DctModel {
   void swap_banks(bool by_commit);
   bool bank_in_use(int bank) const;
   bool shadow_locked() const;
+  bool drain_refuses(uint64_t access) const;
   bool near_phase0() const;
   bool recent(uint64_t cycle, int slack) const;
   uint32_t cfg_status(uint32_t& mask) const;

@@ -325,6 +325,7 @@ void DctModel::phase0_tick() {
 void DctModel::swap_banks(bool by_commit) {
   bank_.active ^= 1;
   bank_.drain_count = kDrainCrossings;
+  bank_.swap_phase0 = before(now_, static_cast<uint64_t>(walk_shift()));
   bank_.swapped_since_reset = true;
   bank_.dirty = false;
   if (by_commit) {
@@ -636,7 +637,8 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   value |= static_cast<uint32_t>(commit_ != CommitState::kIdle) << 1;
   value |= static_cast<uint32_t>(commit_ == CommitState::kArmed) << 2;
   value |= static_cast<uint32_t>(bank_.rollback_pending) << 3;
-  value |= static_cast<uint32_t>(bank_.drain_count > 0) << 4;
+  bool in_use = transfer_access_ > bank_.swap_phase0 && drain_refuses(transfer_access_);
+  value |= static_cast<uint32_t>(in_use) << 4;
   value |= static_cast<uint32_t>(bank_.configured[bank_.active]) << 5;
   value |= static_cast<uint32_t>(bank_.dirty) << 6;
   value |= (bank_.result & 0xFu) << 8;
@@ -647,7 +649,7 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   bool bc0_near = cal_bcn_ == 0 || cal_bcn_ + 1 >= orbit_len_;
   bool swap_near = commit_ == CommitState::kArmed || bank_.rollback_pending || recent(config_changed_, phase_slack_ + 1);
   if (near_phase0() && bc0_near && swap_near) mask &= ~0x00FF0F7Fu;
-  if (near_phase0() && (bank_.drain_count == 1 || recent(config_changed_, phase_slack_ + 1))) mask &= ~0x10u;
+  if (near_phase0() && config_changed_ != drain_end_ && recent(config_changed_, phase_slack_ + 1)) mask &= ~0x10u;
   if (commit_doomed_) mask &= ~0x00000F06u;
   if (commit_uncertain_) mask &= ~0x00FF0F7Fu;
   if (ue_window_ && now_ + 1 >= ue_early_ && now_ <= ue_late_ + 1) mask &= ~0x00000F06u;
@@ -831,9 +833,24 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
           if (walk.stage == WalkStage::kReading && edge >= walk.read_from) port_held = true;
           if (walk.stage == WalkStage::kCheck && edge <= walk.last + 6) port_held = true;
         }
-        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || !locked_ ||
+        // A swap at P0_b is seen by a ROLLBACK with access cycle P0_b as
+        // still pending, although the model has made it already.
+        bool swapping = bank_.swapped_since_reset && transfer_access_ <= bank_.swap_phase0;
+        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || swapping ||
             port_held)
           return error_response();
+        // LOCKED rises a few cycles after the lock decision that the model
+        // takes, in a cycle the specification does not give, so the design
+        // decides a ROLLBACK close to it.
+        bool lock_open = (locked_ && edge <= lock_cycle_ + 4) || (!locked_ && collecting_ && now_ >= collect_start_ + 6);
+        if (lock_open && seen_slverr >= 0) {
+          ApbResult followed = seen_slverr ? error_response() : ok;
+          followed.slverr_known = false;
+          if (seen_slverr) return followed;
+          ok = followed;
+        } else if (!locked_) {
+          return error_response();
+        }
         bank_.rollback_pending = true;
         pending_since_ = edge;
         config_changed_ = edge;
@@ -863,16 +880,24 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
   return result;
 }
 
-// Shadow-side access rule shared by table, parameter and clear writes. Near
-// the end of a drain the model cannot tell on which side of the phase 0 the
-// design decided, so it follows the response the harness saw.
+// The old bank is in use from P0_s + 1 to P0_(s+9), and a shadow-side write
+// is checked in its access cycle. drain_end_ is the model's cycle of
+// P0_(s+9), which runs walk_shift() cycles behind the specification.
+bool DctModel::drain_refuses(uint64_t access) const {
+  if (bank_.drain_count > 0) return true;
+  return drain_end_ != 0 && access + static_cast<uint64_t>(walk_shift()) <= drain_end_;
+}
+
+// Shadow-side access rule shared by table, parameter and clear writes. Right
+// after a commit has failed the model cannot tell whether the design still
+// counted the shadow as locked, so it follows the response the harness saw.
 ApbResult DctModel::shadow_write_check(int bank, int seen_slverr) const {
   ApbResult result;
   result.rdata_mask = 0;
-  bool refused = bank == bank_.active || bank_.drain_count > 0 || shadow_locked();
-  bool open = bank != bank_.active && !shadow_locked() &&
-              ((bank_.drain_count == 1 && near_phase0()) ||
-               (bank_.drain_count == 0 && recent(config_changed_, phase_slack_)));
+  bool draining = drain_refuses(transfer_access_);
+  bool refused = bank == bank_.active || draining || shadow_locked();
+  bool open = bank != bank_.active && !shadow_locked() && !draining && config_changed_ != drain_end_ &&
+              recent(config_changed_, phase_slack_);
   if (commit_uncertain_) open = true;
   if (open) {
     result.slverr_known = false;

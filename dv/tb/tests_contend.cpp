@@ -266,10 +266,9 @@ void test_resync_commit_swap_open(Bench& bench) { stop_at_swap(bench, Stop::kCom
 
 // ROLLBACK accepted around the phase 0 of a BC0 crossing b
 //
-// ROLLBACK swaps at the next crossing with BCN 0. One completed by P0_b - 2
-// swaps at b, and one with access P0_b + 1 or later waits an orbit. The
-// specification does not name the last cycle that still reaches b, so the
-// accesses P0_b - 2 to P0_b only have to swap at b or one orbit later.
+// ROLLBACK swaps at the next crossing with BCN 0 whose phase 0 is after its
+// access cycle, so one with access up to P0_b - 1 swaps at b and one from
+// P0_b on waits an orbit.
 void test_rollback_bc0(Bench& bench) {
   lock(bench);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
@@ -305,8 +304,8 @@ void test_rollback_bc0(Bench& bench) {
     bench.note(what + ": BC0 frames in banks " + std::to_string(at_b) + " and " + std::to_string(at_next));
     bool at_first = at_b == 1 - active;
     if (at_next != 1 - active) bench.error(what + ": no swap by the following BC0");
-    if (offset <= -3 && !at_first) bench.error(what + ": swap not at the first BC0");
-    if (offset >= 1 && at_first) bench.error(what + ": swap at a BC0 whose phase 0 came before the access");
+    if (offset <= -1 && !at_first) bench.error(what + ": swap not at the first BC0");
+    if (offset >= 0 && at_first) bench.error(what + ": swap at a BC0 whose phase 0 was not after the access");
     uint32_t status = bench.status();
     if (DCT_CFG_STATUS_RESULT(status) != DCT_RESULT_ROLLBACK || (status & DCT_CFG_STATUS_ROLLBACK_PENDING))
       bench.error(what + ": " + status_text(status));
@@ -886,6 +885,290 @@ void test_enable_event(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+// Crossings from now to a target that a commit reaches armed, the walk of
+// CORE 16 being twice as long
+uint64_t commit_lead(Bench& bench) { return bench.core() == 16 ? 48 : 24; }
+
+void commit_armed(Bench& bench) {
+  bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, "COMMIT");
+  bench.run_until([&] { return (bench.status() & DCT_CFG_STATUS_ARMED) != 0; }, 9 * commit_lead(bench),
+                  "the commit to arm");
+  bench.model().walk_done();
+}
+
+// ROLLBACK with its access cycle around the phase 0 of a BC0 crossing b
+//
+// The swap of b is decided in the phase 8 that issues it, so a ROLLBACK with
+// access up to P0_b - 1 swaps at b and one from P0_b swaps at the BC0
+// crossing of the next orbit, each answered with OKAY in a + 1. When b is
+// itself the swap crossing of a commit or of an earlier rollback, that one is
+// pending up to P0_b, so a ROLLBACK returns SLVERR up to P0_b and one from
+// P0_b + 1 is accepted and swaps back an orbit later.
+void test_rollback_bc0_phase0(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  enum class Before { kNothing, kCommit, kRollback };
+  struct Round {
+    Before before;
+    int offset;
+  };
+  const Round rounds[] = {{Before::kNothing, -2}, {Before::kNothing, -1}, {Before::kNothing, 0},
+                          {Before::kNothing, 1},  {Before::kCommit, -1},   {Before::kCommit, 0},
+                          {Before::kCommit, 1},   {Before::kCommit, 2},    {Before::kRollback, 0},
+                          {Before::kRollback, 1}};
+  const char* names[] = {"", " after a commit swapping at b", " after a rollback swapping at b"};
+  uint32_t epoch = 0xD0;
+  for (const Round& round : rounds) {
+    wait_shadow_free(bench);
+    int active = bench.model().active_bank();
+    uint64_t lead = round.before == Before::kCommit ? commit_lead(bench) : 6;
+    uint64_t b = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + lead, 0);
+    uint64_t next = crossing_with_bcn(bench, b + 1, 0);
+    // the bank of b and of next without the ROLLBACK under test
+    int at_b = active;
+    if (round.before == Before::kCommit) {
+      prepare_commit(bench, ++epoch, orbit_of(bench, b));
+      commit_armed(bench);
+      at_b = 1 - active;
+    } else if (round.before == Before::kRollback) {
+      bench.apb_at(phase0(bench, b) - 9 * 3 + 4, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+      at_b = 1 - active;
+    }
+    if (bench.cycle() + 4 > phase0(bench, b)) bench.error("no room before P0_b");
+
+    uint64_t access = shifted(phase0(bench, b), round.offset);
+    ApbSeen seen = bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+    uint64_t ready = access - 1 + seen.cycles;
+    bool refused = round.before != Before::kNothing && round.offset <= 0;
+    bool swaps_at_b = round.before == Before::kNothing && round.offset <= -1;
+    int want_b = swaps_at_b ? 1 - at_b : at_b;
+    int want_next = refused ? at_b : 1 - at_b;
+    std::string what = "ROLLBACK with access P0_b";
+    what += round.offset < 0 ? " - " + std::to_string(-round.offset) : " + " + std::to_string(round.offset);
+    what += names[static_cast<int>(round.before)];
+    if (seen.slverr != refused || ready != access + 1)
+      bench.error(what + (seen.slverr ? ": SLVERR" : ": OKAY") + " in " + std::to_string(ready) + ", expected " +
+                  (refused ? "SLVERR" : "OKAY") + " in " + std::to_string(access + 1));
+
+    // CFG_STATUS a few cycles after P0_b
+    uint32_t status = bench.apb_at(phase0(bench, b) + 5, DCT_REG_CFG_STATUS, false).rdata;
+    bool pending = !refused && !swaps_at_b;
+    if (((status & DCT_CFG_STATUS_ROLLBACK_PENDING) != 0) != pending ||
+        (status & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(want_b) ||
+        !(status & DCT_CFG_STATUS_SHADOW_IN_USE) != (want_b == active))
+      bench.error(what + ": in P0_b + 5 " + status_text(status));
+
+    bench.run_until([&] { return bench.cycle() > read_point(bench, next) + 90; }, 9 * 40, "the next BC0 frame");
+    int seen_b = frame_bank(bench, b);
+    int seen_next = frame_bank(bench, next);
+    bench.note(what + ": " + (seen.slverr ? "SLVERR" : "OKAY") + ", BC0 frames in banks " + std::to_string(seen_b) +
+               " and " + std::to_string(seen_next));
+    if (seen_b != want_b || seen_next != want_next)
+      bench.error(what + ": BC0 frames in banks " + std::to_string(seen_b) + " and " + std::to_string(seen_next) +
+                  ", expected " + std::to_string(want_b) + " and " + std::to_string(want_next));
+    status = bench.status();
+    if ((status & DCT_CFG_STATUS_ROLLBACK_PENDING) || (status & DCT_CFG_STATUS_ACTIVE) != static_cast<uint32_t>(want_next))
+      bench.error(what + ": after the next BC0 " + status_text(status));
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// Shadow-side writes at the end of a drain
+//
+// After a swap at P0_s the old bank is in use up to P0_(s+9), and a PARAM
+// write, table write or TABLE_CLEAR to it is checked in its access cycle a.
+// One with a up to P0_(s+9) gets SLVERR in a + 1 and changes nothing, one
+// from P0_(s+9) + 1 is accepted, and only that one sets DIRTY. The word is
+// read before and after, so that the test sees the bank change or not.
+enum class ShadowWrite { kParam, kTable, kClear };
+
+void test_write_drain_end(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  auto& rng = bench.rng();
+  const char* names[] = {"PARAM write", "table write", "ROW clear"};
+  uint32_t epoch = 0xE0;
+  for (ShadowWrite kind : {ShadowWrite::kParam, ShadowWrite::kTable, ShadowWrite::kClear}) {
+    for (int offset = -1; offset <= 1; ++offset) {
+      wait_shadow_free(bench);
+      int old_bank = bench.model().active_bank();
+      uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + commit_lead(bench), 0);
+      prepare_commit(bench, ++epoch, orbit_of(bench, s));
+      commit_armed(bench);
+
+      // the word that the write changes, read in the old bank while it is in use
+      int row = pick(rng, 0, bench.model().table_rows(0) - 1);
+      int word = pick(rng, 0, 5);
+      uint16_t address = kind == ShadowWrite::kParam
+                             ? static_cast<uint16_t>(DCT_REG_PARAM(old_bank) + DCT_PAR_HT_THR)
+                             : static_cast<uint16_t>(DCT_WIN_CAL(old_bank) + DCT_ROW_STRIDE * row + 4 * word);
+      uint32_t before = bench.read(address);
+      uint32_t data = kind == ShadowWrite::kParam ? (before + 1) & 0xFFFFu : before ^ 0xA5A5A5A5u;
+      uint32_t written = kind == ShadowWrite::kClear ? 0u : data;
+      if (kind == ShadowWrite::kClear) {
+        data = DCT_TABLE_CLEAR_ROW | static_cast<uint32_t>(row) | (old_bank ? DCT_TABLE_CLEAR_BANK_B : 0u);
+        if (before == 0) bench.note("the cleared row word was zero already");
+      }
+      uint64_t last = phase0(bench, s + 9);
+      if (bench.cycle() + 2 > phase0(bench, s)) bench.error("no room before the swap");
+
+      uint64_t access = shifted(last, offset);
+      ApbSeen seen = bench.apb_at(access, kind == ShadowWrite::kClear ? DCT_REG_TABLE_CLEAR : address, true, data);
+      uint64_t ready = access - 1 + seen.cycles;
+      uint32_t status = bench.status();
+      uint32_t after = bench.read(address);
+      bool refused = offset <= 0;
+      std::string what = std::string(names[static_cast<int>(kind)]) + " to the old bank with access P0_(s+9)";
+      what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+      bench.note(what + ": " + (seen.slverr ? "SLVERR" : "OKAY") + " in " + std::to_string(ready) + ", word 0x" +
+                 hex(before).substr(8) + " -> 0x" + hex(after).substr(8) + ", " + status_text(status));
+      if (seen.slverr != refused) bench.error(what + (seen.slverr ? ": SLVERR" : ": OKAY"));
+      if ((refused || kind == ShadowWrite::kParam) && ready != access + 1)
+        bench.error(what + ": pready in " + std::to_string(ready) + ", expected " + std::to_string(access + 1));
+      if (((status & DCT_CFG_STATUS_DIRTY) != 0) == refused || (status & DCT_CFG_STATUS_SHADOW_IN_USE))
+        bench.error(what + ": " + status_text(status));
+      if (after != (refused ? before : written))
+        bench.error(what + ": word reads 0x" + hex(after).substr(8) + ", was 0x" + hex(before).substr(8));
+    }
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// ROLLBACK between a relock and the BC0 crossing of the next orbit
+//
+// A ROLLBACK is refused while LINK_STATUS.LOCKED reads 0 in its access cycle.
+// The lock crossing k is not processed, so one accepted after the lock,
+// before P0_k or later in the lock orbit, swaps at the BC0 crossing of orbit
+// ORBIT_PRESET + 1. The cycle L in which LOCKED first reads 1 is not given,
+// so three relocks measure it first, each reading LINK_STATUS every third
+// cycle from its own start. Every relock follows a RESYNC in the same cycle
+// of a crossing with BCN 3, so L has the same distance from P0_k each time.
+void test_rollback_before_lock(Bench& bench) {
+  lock(bench);
+  const uint32_t preset = 0x345;
+  bench.expect_write(DCT_REG_ORBIT_PRESET, preset, false, "ORBIT_PRESET");
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  wait_shadow_free(bench);
+
+  // RESYNC and the lane crossing that the relock takes as BCN 0
+  auto relock = [&]() {
+    uint64_t c = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + 2, 3);
+    bench.apb_at(phase0(bench, c) + 2, DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC);
+    return crossing_with_bcn(bench, c + 1, 0);
+  };
+
+  int64_t low = -1000, high = 1000;  // LOCKED read 0 at P0_k + low, 1 at P0_k + high
+  for (int start = 0; start < 3; ++start) {
+    uint64_t k = relock();
+    for (uint64_t t = phase0(bench, k) - 40 + static_cast<uint64_t>(start); t < phase0(bench, k) + 40; t += 3) {
+      int64_t distance = static_cast<int64_t>(t) - static_cast<int64_t>(phase0(bench, k));
+      if (bench.apb_at(t, DCT_REG_LINK_STATUS, false).rdata & DCT_LINK_STATUS_LOCKED) {
+        high = std::min(high, distance);
+        break;
+      }
+      low = std::max(low, distance);
+    }
+    bench.wait_lock(2 * kOrbit);
+    bench.run_crossings(3);
+  }
+  bench.note("LOCKED reads 0 in P0_k " + std::to_string(low) + " and 1 in P0_k " + std::to_string(high));
+  if (high != low + 1) {
+    bench.error("LINK_STATUS.LOCKED rises in no single cycle before the lock crossing");
+    return;
+  }
+
+  const int offsets[] = {high - 1, high, high + 1, -1, 0, 1, 9 * 6 + 4};
+  for (int offset : offsets) {
+    wait_shadow_free(bench);
+    int active = bench.model().active_bank();
+    uint64_t k = relock();
+    uint64_t access = shifted(phase0(bench, k), offset);
+    ApbSeen seen = bench.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+    bool refused = offset < high;
+    uint64_t next = crossing_with_bcn(bench, k + 1, 0);
+    std::string what = "ROLLBACK with access P0_k";
+    what += offset < 0 ? " - " + std::to_string(-offset) : " + " + std::to_string(offset);
+    bench.run_until([&] { return bench.cycle() > read_point(bench, next) + 90; }, 9 * 60, "the BC0 frame after the lock");
+    int swapped = 0, old = 0, missing = 0;
+    for (uint64_t c = k; c < next; ++c) {
+      int bank = frame_bank(bench, c);
+      if (bank == 1 - active) ++swapped;
+      if (bank == active) ++old;
+      if (bank < 0) ++missing;
+    }
+    int at_next = frame_bank(bench, next);
+    uint32_t orbit = 0;
+    for (const auto& frame : bench.seen_frames()) {
+      if (frame.cycle == read_point(bench, next) + 8 + 72) orbit = static_cast<uint32_t>((frame.words.lane0[0] >> 8) & 0xFFFFFF);
+    }
+    bench.note(what + ": " + (seen.slverr ? "SLVERR" : "OKAY") + ", lock orbit frames " + std::to_string(old) +
+               " old and " + std::to_string(swapped) + " new, next BC0 frame in bank " + std::to_string(at_next) +
+               " orbit " + std::to_string(orbit));
+    if (seen.slverr != refused) bench.error(what + (seen.slverr ? ": SLVERR" : ": OKAY") + " with L = P0_k " + std::to_string(high));
+    if (swapped || missing != 2 || old != static_cast<int>(next - k) - 2)
+      bench.error(what + ": lock orbit frames " + std::to_string(old) + " old, " + std::to_string(swapped) + " new, " +
+                  std::to_string(missing) + " missing");
+    if (at_next != (refused ? active : 1 - active) || orbit != preset + 1)
+      bench.error(what + ": BC0 frame of orbit " + std::to_string(orbit) + " in bank " + std::to_string(at_next));
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// The drain while the block is unlocked
+//
+// The drain counts the phase 0s of the phase counter, which runs on while the
+// block is unlocked, so a resync in the drain neither stops nor restarts it.
+// The relock comes at the next BC0 event, after the drain, and with the lanes
+// unchanged it keeps the phase, so P0_(s+9) stays 81 cycles after P0_s.
+// SHADOW_IN_USE reads 1 in P0_(s+9) and 0 in the cycle after, and a PARAM
+// write to the old bank gets SLVERR in P0_(s+9) and OKAY in the cycle after.
+// The RESYNC comes in the cycle before P0_s, which keeps the swap, in the
+// drain and three cycles before its end.
+void test_drain_unlocked(Bench& bench) {
+  lock(bench);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  enum class Probe { kStatus, kWrite };
+  const int resyncs[] = {-1, 9 * 4 + 3, 9 * 9 - 3};
+  uint32_t epoch = 0xF0;
+  for (int resync : resyncs) {
+    for (Probe probe : {Probe::kStatus, Probe::kWrite}) {
+      for (int offset = 0; offset <= 1; ++offset) {
+        wait_shadow_free(bench);
+        int old_bank = bench.model().active_bank();
+        uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + commit_lead(bench), 0);
+        prepare_commit(bench, ++epoch, orbit_of(bench, s));
+        commit_armed(bench);
+        bench.apb_at(shifted(phase0(bench, s), resync), DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC);
+
+        uint64_t access = phase0(bench, s) + 81 + static_cast<uint64_t>(offset);
+        std::string what = std::string(probe == Probe::kStatus ? "CFG_STATUS read" : "PARAM write") +
+                           " with access P0_(s+9) + " + std::to_string(offset) + " after a RESYNC at P0_s " +
+                           (resync < 0 ? "- 1" : "+ " + std::to_string(resync));
+        bool in_use = offset == 0;
+        if (probe == Probe::kStatus) {
+          uint32_t status = bench.apb_at(access, DCT_REG_CFG_STATUS, false).rdata;
+          bench.note(what + ": " + status_text(status));
+          if (((status & DCT_CFG_STATUS_SHADOW_IN_USE) != 0) != in_use ||
+              DCT_CFG_STATUS_RESULT(status) != DCT_RESULT_OK || (status & DCT_CFG_STATUS_ACTIVE) == static_cast<uint32_t>(old_bank))
+            bench.error(what + ": " + status_text(status));
+        } else {
+          ApbSeen seen = bench.apb_at(access, static_cast<uint16_t>(DCT_REG_PARAM(old_bank) + DCT_PAR_EPOCH), true, 0x5A);
+          bench.note(what + (seen.slverr ? ": SLVERR" : ": OKAY"));
+          if (seen.slverr != in_use) bench.error(what + (seen.slverr ? ": SLVERR" : ": OKAY"));
+        }
+        if (bench.read(DCT_REG_LINK_STATUS) & DCT_LINK_STATUS_LOCKED) bench.error(what + ": locked again before the probe");
+        bench.wait_lock(3 * kOrbit);
+        uint32_t status = bench.status();
+        if (status & DCT_CFG_STATUS_SHADOW_IN_USE) bench.error(what + ": the relock started a drain, " + status_text(status));
+        bench.run_crossings(2);
+      }
+    }
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
 TestRegistration check_decision("top_contend_check_decision", test_check_decision);
 TestRegistration cancel_commit_swap("top_contend_cancel_commit_swap", test_cancel_commit_swap);
 TestRegistration cancel_rollback_swap("top_contend_cancel_rollback_swap", test_cancel_rollback_swap);
@@ -904,6 +1187,10 @@ TestRegistration commit_playback("top_contend_commit_playback", test_commit_play
 TestRegistration walk_upset_edge("top_contend_walk_upset_edge", test_walk_upset_edge);
 TestRegistration commit_drain_end("top_contend_commit_drain_end", test_commit_drain_end);
 TestRegistration enable_event("top_contend_enable_event", test_enable_event);
+TestRegistration rollback_bc0_phase0("top_rollback_bc0_phase0", test_rollback_bc0_phase0);
+TestRegistration write_drain_end("top_write_drain_end", test_write_drain_end);
+TestRegistration rollback_before_lock("top_rollback_before_lock", test_rollback_before_lock);
+TestRegistration drain_unlocked("top_drain_unlocked", test_drain_unlocked);
 
 }  // namespace
 

@@ -1,6 +1,8 @@
-// ROLLBACK against the checksum walk of a commit that was cancelled or cut by a resync
+// Commits and rollbacks: the walk of a cancelled commit, and the tau parameters
 
+#include <algorithm>
 #include <cstdio>
+#include <map>
 #include <string>
 
 #include "bench.h"
@@ -299,8 +301,307 @@ void RollbackWalk::run() {
 void test_rollback_walk(Bench& bench) { RollbackWalk(bench, false).run(); }
 void test_rollback_walk_resync(Bench& bench) { RollbackWalk(bench, true).run(); }
 
+// Tau parameters
+
+// CRC-32/ISO-HDLC of 32-bit words, least significant byte first, chained as
+// zlib.crc32 chains it
+uint32_t crc32_word(uint32_t crc, uint32_t word) {
+  crc = ~crc;
+  for (int b = 0; b < 4; ++b) {
+    crc ^= (word >> (8 * b)) & 0xFFu;
+    for (int k = 0; k < 8; ++k) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+  }
+  return ~crc;
+}
+
+// The checksum software computes over what it wrote: every CAL row, every
+// JET row, then the first param_words words of the PARAM block
+uint32_t software_checksum(const Config& config, uint32_t param_words) {
+  uint32_t crc = 0;
+  for (const std::vector<dct::Row>* table : {&config.cal, &config.jet}) {
+    for (const dct::Row& row : *table) {
+      for (int w = 0; w < 7; ++w) crc = crc32_word(crc, get_bits(row, 32 * w, w == 6 ? 30 : 32));
+    }
+  }
+  for (uint32_t w = 0; w < param_words; ++w) crc = crc32_word(crc, config.params.word(static_cast<int>(w)));
+  return crc;
+}
+
+bool checksum_self_check() {
+  // "1234" and "5678" as two words give the check value of "12345678"
+  return crc32_word(crc32_word(0, 0x34333231u), 0x38373635u) == 0x9AE0DAAFu;
+}
+
+uint32_t commit_with(Bench& bench, uint32_t crc) {
+  uint32_t ahead = 2 + 120 / bench.lanes().orbit_len();
+  bench.expect_write(DCT_REG_COMMIT_CRC, crc, false, "COMMIT_CRC");
+  bench.expect_write(DCT_REG_COMMIT_ORBIT, (bench.read(DCT_REG_ORBIT) + ahead) & 0xFFFFFF, false, "COMMIT_ORBIT");
+  if (!bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT)) {
+    bench.error("COMMIT refused");
+    return 0xFF;
+  }
+  return bench.wait_commit_result((ahead + 4) * bench.lanes().orbit_len() + 100);
+}
+
+// Isolated narrow deposits with tower totals of 20 to 400 on a little noise,
+// so that a seed threshold inside that range decides which ones are taus
+Grid tau_grid(int core, std::mt19937_64& rng) {
+  int grid = core + 8;
+  Grid towers = empty_grid(core);
+  for (auto& value : towers) value = rng() % 8 == 0 ? tower(static_cast<uint32_t>(rng() % 2), 0) : 0;
+  for (int attempt = 0; attempt < 30; ++attempt) {
+    int phi = pick(rng, 4, grid - 5), eta = pick(rng, 4, grid - 5);
+    bool clear = true;
+    for (int dp = -3; dp <= 3 && clear; ++dp) {
+      for (int de = -3; de <= 3; ++de) {
+        if (towers[(phi + dp) * grid + eta + de] > tower(1, 0)) clear = false;
+      }
+    }
+    if (!clear) continue;
+    uint32_t total = static_cast<uint32_t>(pick(rng, 20, 400));
+    towers[phi * grid + eta] = tower(total / 2, total - total / 2);
+    // a decay product two rows away in phi, inside the strip
+    if (rng() % 2) towers[(phi + (rng() % 2 ? 2 : -2)) * grid + eta] = tower(total / 8, 0);
+  }
+  return towers;
+}
+
+void set_tau(dct::Params& params, uint32_t seed_thr, uint32_t iso_floor, uint32_t iso_ratio) {
+  params.tau_seed_thr = seed_thr;
+  params.tau_iso_floor = iso_floor;
+  params.tau_iso_ratio = iso_ratio;
+}
+
+// Frames from a given cycle checked against the parameters of their own epoch,
+// independently of the model: the epoch changes only in a BCN 0 frame, each
+// epoch stays in its bank, and every tau in word 7 is sorted and has ET of at
+// least TAU_SEED_THR (ET is C, which holds the seed's T). A floor of 0xFFFF
+// makes every tau of this traffic isolated.
+class EpochFrames {
+ public:
+  explicit EpochFrames(Bench& bench) : bench_(bench) {}
+  void add(uint32_t epoch, int bank, const dct::Params& params) { epochs_[epoch] = {bank, params}; }
+  void check(bool taus_built);
+  int taus(uint32_t epoch) const {
+    auto found = taus_.find(epoch);
+    return found == taus_.end() ? 0 : found->second;
+  }
+
+ private:
+  struct Entry {
+    int bank;
+    dct::Params params;
+  };
+  Bench& bench_;
+  std::map<uint32_t, Entry> epochs_;
+  std::map<uint32_t, int> taus_;
+  uint64_t checked_ = 0;
+  int previous_ = -1;
+};
+
+void EpochFrames::check(bool taus_built) {
+  for (const auto& frame : bench_.seen_frames()) {
+    if (frame.cycle <= checked_) continue;
+    checked_ = frame.cycle;
+    uint64_t header = frame.words.lane0[0];
+    uint32_t epoch = static_cast<uint32_t>((header >> 32) & 0xFFu);
+    int bank = static_cast<int>((header >> 4) & 1u);
+    uint32_t bcn = static_cast<uint32_t>((header >> 40) & 0xFFFu);
+    std::string where = "frame at cycle " + std::to_string(frame.cycle) + ", BCN " + std::to_string(bcn) + ", epoch " +
+                        std::to_string(epoch);
+    auto found = epochs_.find(epoch);
+    if (found == epochs_.end() || found->second.bank != bank) {
+      bench_.error(where + ": epoch unknown or in bank " + std::to_string(bank));
+      continue;
+    }
+    if (previous_ >= 0 && static_cast<uint32_t>(previous_) != epoch && bcn != 0)
+      bench_.error(where + ": epoch changed from " + std::to_string(previous_) + " outside a BCN 0 frame");
+    previous_ = static_cast<int>(epoch);
+
+    const dct::Params& params = found->second.params;
+    uint64_t records[4] = {frame.words.lane0[7] & 0xFFFFFF, (frame.words.lane0[7] >> 24) & 0xFFFFFF,
+                           frame.words.lane1[7] & 0xFFFFFF, (frame.words.lane1[7] >> 24) & 0xFFFFFF};
+    uint32_t last_et = 0x3FFF;
+    for (uint64_t record : records) {
+      uint32_t et = static_cast<uint32_t>(record & 0x3FFF);
+      bool iso = (record >> 22) & 1u;
+      if (record == 0) continue;
+      if (!taus_built) {
+        bench_.error(where + ": a tau in a build without the tau finder");
+        break;
+      }
+      ++taus_[epoch];
+      if (et < std::max(1u, params.tau_seed_thr) || et > last_et)
+        bench_.error(where + ": tau ET " + std::to_string(et) + " against TAU_SEED_THR " +
+                     std::to_string(params.tau_seed_thr) + " or out of order");
+      if (params.tau_iso_floor == 0xFFFF && !iso) bench_.error(where + ": tau not isolated under a floor of 0xFFFF");
+      last_et = et;
+    }
+  }
+}
+
+// Tau parameter words and the 12-word checksum
+//
+// The three tau words read their reset values in both banks, keep only their
+// field bits, take strobed bytes only and are refused in the active bank.
+// The checksum is computed here from the written tables and words, as
+// software does: one over the first 9 words fails with MISMATCH while
+// WALK_CRC shows the 12-word value, and the 12-word one swaps. A change of
+// TAU_ISO_RATIO alone after the checksum was taken fails the same way.
+void test_commit_tau(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  if (!checksum_self_check()) bench.error("CRC-32 of the test does not give the check value");
+  bench.lanes().set_generator([&rng, core](uint64_t) { return tau_grid(core, rng); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  bool taus = (bench.read(DCT_REG_CAPS) & DCT_CAPS_TAU) != 0;
+  bench.note(std::string("CAPS.TAU ") + (taus ? "1" : "0"));
+
+  const uint16_t words[3] = {DCT_PAR_TAU_SEED_THR, DCT_PAR_TAU_ISO_FLOOR, DCT_PAR_TAU_ISO_RATIO};
+  const uint32_t reset[3] = {8, 8, 0x20};
+  const uint32_t full[3] = {0x7FF, 0xFFFF, 0xFF};
+  int active = bench.model().active_bank();
+  int shadow = bench.shadow_bank();
+  for (int i = 0; i < 3; ++i) {
+    std::string name = "PARAM word " + std::to_string(9 + i);
+    for (int bank = 0; bank < 2; ++bank) {
+      if (bench.read(static_cast<uint16_t>(DCT_REG_PARAM(bank) + words[i])) != reset[i])
+        bench.error(name + " of bank " + std::to_string(bank) + " not at its reset value");
+    }
+    uint16_t address = static_cast<uint16_t>(DCT_REG_PARAM(shadow) + words[i]);
+    bench.expect_write(address, 0xFFFFFFFFu, false, name + " all ones");
+    if (bench.read(address) != full[i]) bench.error(name + " keeps bits outside its field");
+    bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(active) + words[i]), 0, true, name + " of the active bank");
+  }
+  uint16_t floor = static_cast<uint16_t>(DCT_REG_PARAM(shadow) + DCT_PAR_TAU_ISO_FLOOR);
+  if (bench.apb(floor, true, 0x12345678u, 0x1).slverr || bench.read(floor) != 0xFF78u)
+    bench.error("TAU_ISO_FLOOR written with byte 0 strobed");
+  if (bench.apb(floor, true, 0x0000AB00u, 0x2).slverr || bench.read(floor) != 0xAB78u)
+    bench.error("TAU_ISO_FLOOR written with byte 1 strobed");
+  bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * DCT_PARAM_WORDS), 1, true, "PARAM word 12");
+
+  // nine words, then twelve
+  Config first = unity_config(core);
+  first.params.epoch = 0x71;
+  set_tau(first.params, static_cast<uint32_t>(pick(rng, 4, 60)), static_cast<uint32_t>(pick(rng, 0, 300)),
+          static_cast<uint32_t>(pick(rng, 0x10, 0xFF)));
+  bench.load_shadow(first, 4);
+  bench.dump_config(first);
+  bool ue = false;
+  uint32_t twelve = software_checksum(first, DCT_PARAM_WORDS);
+  uint32_t nine = software_checksum(first, 9);
+  if (twelve != bench.model().walk_crc(shadow, ue)) bench.error("the checksum of the test and of the model differ");
+  if (commit_with(bench, nine) != DCT_RESULT_MISMATCH) bench.error("a checksum over 9 PARAM words did not fail");
+  if (bench.read(DCT_REG_WALK_CRC) != twelve) bench.error("WALK_CRC is not the checksum over 12 PARAM words");
+  if (commit_with(bench, twelve) != DCT_RESULT_OK) bench.error("a checksum over 12 PARAM words did not swap");
+  if (DCT_CFG_STATUS_EPOCH(bench.status()) != 0x71) bench.error("epoch after the first swap");
+  for (int i = 0; i < 3; ++i) {
+    if (bench.read(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + words[i])) != first.params.word(9 + i))
+      bench.error("PARAM word " + std::to_string(9 + i) + " of the active bank after the swap");
+  }
+  EpochFrames frames(bench);
+  frames.add(0, active, dct::Params{});
+  frames.add(0x71, shadow, first.params);
+  bench.run_crossings(crossings(bench, 30));
+  frames.check(taus);
+
+  // only a tau word changes after the checksum was taken
+  bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the drain");
+  Config second = unity_config(core);
+  second.params = first.params;
+  second.params.epoch = 0x72;
+  set_tau(second.params, static_cast<uint32_t>(pick(rng, 4, 60)), static_cast<uint32_t>(pick(rng, 0, 300)),
+          static_cast<uint32_t>(pick(rng, 0x10, 0xFF)));
+  bench.load_shadow(second, 4);
+  uint32_t stale = software_checksum(second, DCT_PARAM_WORDS);
+  second.params.tau_iso_ratio ^= 0x40;
+  bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(bench.shadow_bank()) + DCT_PAR_TAU_ISO_RATIO),
+                     second.params.tau_iso_ratio, false, "TAU_ISO_RATIO after the checksum");
+  bench.dump_config(second);
+  if (commit_with(bench, stale) != DCT_RESULT_MISMATCH) bench.error("a stale TAU_ISO_RATIO was not found by the walk");
+  if (commit_with(bench, software_checksum(second, DCT_PARAM_WORDS)) != DCT_RESULT_OK)
+    bench.error("the commit with TAU_ISO_RATIO in the checksum did not swap");
+  if (DCT_CFG_STATUS_EPOCH(bench.status()) != 0x72) bench.error("epoch after the second swap");
+  frames.add(0x72, active, second.params);
+  bench.run_crossings(crossings(bench, 30));
+  frames.check(taus);
+  bench.note("frames with taus: epoch 0x71 " + std::to_string(frames.taus(0x71)) + ", epoch 0x72 " +
+             std::to_string(frames.taus(0x72)));
+  if (taus && (!frames.taus(0x71) || !frames.taus(0x72))) bench.error("no tau seen under one of the epochs");
+}
+
+// Commits and rollbacks that switch the tau parameters under tau traffic
+//
+// One bank takes a threshold of 1 with every tau isolated, the other a
+// threshold of 150 that only the larger deposits pass, so a crossing computed
+// with the other bank's words shows in word 7. A commit then changes the tau
+// words of the second bank, and two rollbacks go back and forth. Every frame
+// is compared with the model, and the epochs and taus are checked here too.
+void test_rollback_tau(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return tau_grid(core, rng); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  bool taus = (bench.read(DCT_REG_CAPS) & DCT_CAPS_TAU) != 0;
+  EpochFrames frames(bench);
+  frames.add(0, bench.model().active_bank(), dct::Params{});
+
+  Config loose = unity_config(core);
+  loose.params.epoch = 0x31;
+  set_tau(loose.params, 1, 0xFFFF, 0xFF);
+  Config tight = unity_config(core);
+  tight.params.epoch = 0x32;
+  set_tau(tight.params, 150, 0, 0);
+  for (const Config* config : {&loose, &tight}) {
+    frames.add(config->params.epoch, bench.shadow_bank(), config->params);
+    configure(bench, *config, 4);
+    bench.run_crossings(6);
+    frames.check(taus);
+  }
+
+  auto rollback = [&](uint32_t epoch) {
+    bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the drain");
+    bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK, false, "ROLLBACK");
+    bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_ROLLBACK_PENDING); }, 9 * 40, "the rollback");
+    uint32_t status = bench.status();
+    if (DCT_CFG_STATUS_RESULT(status) != DCT_RESULT_ROLLBACK || DCT_CFG_STATUS_EPOCH(status) != epoch)
+      bench.error("rollback to epoch " + std::to_string(epoch) + ": CFG_STATUS 0x" + hex(status).substr(8));
+    bench.run_crossings(12);
+    frames.check(taus);
+  };
+  rollback(0x31);
+
+  // new tau words in the bank that held epoch 0x32
+  bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the drain");
+  Config changed = tight;
+  changed.params.epoch = 0x33;
+  set_tau(changed.params, 60, 40, 0x30);
+  int shadow = bench.shadow_bank();
+  for (uint16_t word : {DCT_PAR_EPOCH, DCT_PAR_TAU_SEED_THR, DCT_PAR_TAU_ISO_FLOOR, DCT_PAR_TAU_ISO_RATIO}) {
+    bench.expect_write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + word), changed.params.word(word / 4), false,
+                       "tau word of the shadow");
+  }
+  frames.add(0x33, shadow, changed.params);
+  bench.dump_config(changed);
+  if (commit_with(bench, software_checksum(changed, DCT_PARAM_WORDS)) != DCT_RESULT_OK)
+    bench.error("commit of the changed tau words did not swap");
+  bench.run_crossings(12);
+  frames.check(taus);
+  rollback(0x31);
+  rollback(0x33);
+  bench.run_crossings(crossings(bench, 20));
+  frames.check(taus);
+
+  bench.note("frames with taus: epoch 0x31 " + std::to_string(frames.taus(0x31)) + ", 0x32 " +
+             std::to_string(frames.taus(0x32)) + ", 0x33 " + std::to_string(frames.taus(0x33)));
+  if (taus && (!frames.taus(0x31) || !frames.taus(0x32) || !frames.taus(0x33)))
+    bench.error("no tau seen under one of the epochs");
+}
+
 const TestRegistration kRollbackWalk("top_rollback_walk", test_rollback_walk);
 const TestRegistration kRollbackWalkResync("top_rollback_walk_resync", test_rollback_walk_resync);
+const TestRegistration kCommitTau("top_commit_tau", test_commit_tau);
+const TestRegistration kRollbackTau("top_rollback_tau", test_rollback_tau);
 
 }  // namespace
 
