@@ -1,0 +1,723 @@
+Physical design
+===============
+
+The design is synthesized and timed at full size, and laid out at a reduced
+region size unit by unit. Both flows use the OpenROAD flow scripts on the
+ASAP7 platform, with Yosys reading the RTL through slang, and both need
+``FLOW_HOME`` to point at the flow scripts. At ``CORE=8`` (a 16 x 16 grid with
+16 lanes) the synthesized design still has about 680,000 cells, far more than
+one layout run can take, so ``make pnr`` lays out every unit on its own and
+splits the units that are past 40,000 cells.
+
+Synthesis
+---------
+
+``make synth`` synthesizes each unit of the full build on its own, with the
+parameters that dct_top passes to it, and keeps its child modules as separate
+modules (``SYNTH_HIERARCHICAL=1``). ``SYNTH_CORES`` units run at once. The top
+level is then synthesized with the units as black boxes, and OpenSTA times the
+assembled netlist at the slow corner, so paths between units are timed too.
+The reset net is not buffered before placement, so only data pins are timed.
+The ports get delays of 0.834 ns (max) and 0 (min). ``make synth-lite`` does
+the same for the lite build.
+
+The figures below come from ``make synth`` with ``SYNTH_CORES=3``, run from
+scratch on the RTL of commit 3946c93, which took about an hour on a shared
+machine. The lite row comes from ``make synth-lite`` on the same RTL, which
+took 28 minutes. The per-unit figures of the lite build were not recorded. The
+area includes the macros. A unit's slack is the worst over its endpoints in
+the assembled design, so its worst path may start in another unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+     - Worst setup slack (ps)
+   * - dct_lnk
+     - 203,318
+     - 34,633
+     -
+     - 28,758
+     - +1247
+   * - dct_cal
+     - 233,498
+     - 12,799
+     -
+     - 27,858
+     - +1466
+   * - dct_egm
+     - 236,187
+     - 14,658
+     -
+     - 27,713
+     - +1603
+   * - dct_jet
+     - 329,059
+     - 30,642
+     -
+     - 41,265
+     - +1647
+   * - dct_sum
+     - 173,601
+     - 7,627
+     -
+     - 19,554
+     - +1567
+   * - dct_srt
+     - 56,113
+     - 4,784
+     -
+     - 6,782
+     - +1581
+   * - dct_out
+     - 13,332
+     - 3,350
+     -
+     - 2,145
+     - +1363
+   * - dct_mem
+     - 242,289
+     - 24,111
+     - 40 fakeram7_64x256
+     - 93,537
+     - +1257
+   * - dct_cfg
+     - 5,785
+     - 588
+     -
+     - 706
+     - +716
+   * - dct_mon
+     - 33,829
+     - 3,599
+     -
+     - 4,230
+     - +1688
+   * - dct_spy
+     - 65,156
+     - 6,613
+     - 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39
+     - 89,420
+     - +1076
+   * - dct_top, full build
+     - 1,592,172
+     - 143,406
+     - 71
+     - 341,968
+     - +716
+   * - dct_top, lite build
+     - 1,265,285
+     - 120,265
+     - 40
+     - 221,687
+     - +692
+
+No endpoint fails setup in either build, and the worst hold slack of the full
+build is +17 ps with an ideal clock. The top level itself holds only the reset
+synchronizer (5 cells), and its output ports have +1737 ps. The worst path of
+the full build (+716 ps) starts at the APB address input, which uses 834 ps of
+the period as its input delay. It runs through the register decode of dct_cfg
+(a CANCEL write, which checks the swap flip) into the checksum register of
+dct_cfg_swap.
+
+OpenSTA reports 11,572 pins that break slew or capacitance limits. In the one
+run that was broken down (11,456 pins), 8,467 were set and reset pins on the
+reset net and 2,989 other cell pins, most of them in dct_lnk and dct_mem.
+Synthesis places no buffers, so we leave these to the layout.
+
+Layout
+------
+
+Method
+~~~~~~
+
+``make pnr`` lays out every layout unit at ``CORE=8``, one after another with
+``PNR_CORES=2`` threads each, and then runs the check. Every unit uses the
+config ``syn/pnr/config.mk`` and the SDC ``syn/pnr/dct_unit.sdc``: a 2.78 ns
+clock, maximum input and output delays of 834 ps (30% of the period) and
+minimum delays of 20 ps at the inputs and 0 at the outputs, on every port,
+with no timing exception.
+
+The port delays are timed from the clock pin of one of the unit's own flops
+(the DFF with the lowest instance name, given as ``-reference_pin``). The flop
+on the far side of a port belongs to a neighbouring unit behind its own clock
+tree, and a balanced top-level tree gives it about the insertion delay of
+ours. Before clock tree synthesis the reference pin sees the ideal edge, and
+afterwards the delays start where the propagated clock reaches that flop, at
+each corner separately. We did not use a virtual clock with a fixed source
+latency, because one figure cannot follow the tree at both the slow and the
+fast corner.
+
+Each layout unit is one line of ``syn/pnr/units.mk`` with its run name, module
+and parameters. dct_lnk, dct_cal, dct_egm, dct_jet and dct_sum are past 40,000
+cells at ``CORE=8`` when synthesized whole (84,688, 104,009, 60,111, 130,234
+and 96,910), so each is laid out as its children and its own logic. The table
+memory is laid out as its CAL slice (``dct_mem_slice`` with 8 rows), its JET
+slice (32 rows), the maintenance engine and its own logic. The own logic is
+the unit itself with its children as black boxes, which a fourth field of its
+line names. For such a line the flow runs ``syn/pnr/glue_ports.tcl`` in its
+canonicalize step, which removes the black-box instances and turns their pins
+into ports, so the own logic is placed, routed and timed alone against the same
+port delays as every other unit. This step is needed because the Verilog
+reader of OpenROAD stops on the parameter overrides of a black-box instance.
+The clock and reset pins of the children are dropped there, to avoid clock
+tree branches that end at a port.
+
+A child that its unit instantiates several times with the same parameters is
+laid out once (the 64 ``dct_cal_layer`` instances are one layout unit), and a
+child with different parameters once per set. Where the unit derives a child's
+parameters from its own, as for the two CORDICs of dct_sum, they are written
+out on the child's line. The 16 link lanes differ only in ``LANE_ID``, a
+constant that the header check compares with one field of the aligned word, so
+lane 0 stands for the other 15 (3,910 to 3,936 cells each). The row store of
+dct_egm is cut into four slices of eta columns, and the two middle slices are
+identical and laid out once. ``dct_jet_strip`` is only the wiring of its four
+children, so it has no own-logic unit and stays a black box of
+``dct_jet_glue``. dct_spy (37,114 cells) is laid out whole.
+
+The floorplan makes a square core at ``CORE_UTILIZATION=40`` with a 1 um
+margin, and pins go on every second track of M4 (left and right) and M5 (top
+and bottom). The own-logic units have far more port bits than cells, so
+``syn/pnr/die_size.tcl`` checks every unit before the floorplan. If the ports
+would fill more than 80% of those pin slots, it grows the die until they fill
+80% of the slots on M4 to M7 and runs both global placements on 256 x 256
+bins. Every other unit is left as it was.
+
+``syn/pnr/check_reports.py`` reads the flow's reports and fails on a missing
+report or section, a router DRC violation, an unrouted net, a port of the
+routed netlist without both a minimum and a maximum delay in the final SDC, or
+negative setup or hold slack. The slack is taken from the routed design with
+extracted parasitics at the slow (WC) and the fast (BC) corner by
+``syn/pnr/corner_report.tcl``. A unit that still has more than 40,000 cells
+after synthesis is not placed and fails the check.
+
+These targets run part of the flow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make pnr PNR_RUN="dct_cfg dct_out"``
+     - the named units, then the check
+   * - ``make pnr-<unit>``
+     - one unit, synthesis and layout
+   * - ``make pnr-synth-<unit>``
+     - the synthesis of one unit, with its cell count
+   * - ``make pnr-place-<unit>``
+     - one unit up to global placement, without a route
+   * - ``make pnr-check``
+     - the check alone, on the reports already built
+
+Results
+~~~~~~~
+
+14 of the 33 layout units pass, 18 have not been laid out and one did not
+finish. No unit has failed its check. The figures come from ``make
+pnr-<unit>`` and ``make pnr-check``. The cells are counted after synthesis by
+``make pnr-synth-<unit>``. Time and memory are those of the layout after
+synthesis, on two threads of a shared machine, with two to four units at a
+time in the last round, so they vary with the load. dct_cfg was laid out with
+``SPY_EN=1``, as the full build instantiates it, before its last RTL changes
+(explicit enables on four strobe flops, the CANCEL check and the CAL bank flop
+of dct_cfg_swap).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout unit
+     - Cells
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - Router DRC
+     - Unrouted nets
+     - Time
+     - Peak memory (GB)
+     - Result
+   * - ``dct_lnk_lane0``
+     - 3,917
+     - +666.3
+     - +909.5
+     - +23.7
+     - +20.5
+     - 0
+     - 0
+     - 21 min
+     - 2.0
+     - pass
+   * - ``dct_lnk_align``
+     - 3,069
+     - +980.6
+     - +1052.0
+     - +36.5
+     - +22.1
+     - 0
+     - 0
+     - 21 min
+     - 1.7
+     - pass
+   * - ``dct_lnk_timing``
+     - 697
+     - +831.7
+     - +983.7
+     - +36.9
+     - +26.6
+     - 0
+     - 0
+     - 16 min
+     - 1.2
+     - pass
+   * - ``dct_lnk_store``
+     - 26,229
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_lnk_glue``
+     - 11,149
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_cal_layer``
+     - 1,376
+     - +708.1
+     - +1395.3
+     - +72.1
+     - +44.2
+     - 0
+     - 0
+     - 16 min
+     - 1.3
+     - pass
+   * - ``dct_cal_glue``
+     - 18,580
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_egm_store`` (the two middle slices)
+     - 9,212
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_egm_store_first``
+     - 7,430
+     - +300.7
+     - +699.7
+     - +49.0
+     - +31.0
+     - 0
+     - 0
+     - 35 min
+     - 2.9
+     - pass
+   * - ``dct_egm_store_last``
+     - 7,430
+     - +292.8
+     - +722.4
+     - +43.9
+     - +27.5
+     - 0
+     - 0
+     - 35 min
+     - 2.9
+     - pass
+   * - ``dct_egm_column``
+     - 14,666
+     - +1155.2
+     - +1566.8
+     - +27.6
+     - +17.0
+     - 0
+     - 0
+     - 1 h 09 min
+     - 4.6
+     - pass
+   * - ``dct_egm_cand``
+     - 30,786
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_egm_glue``
+     - 6,642
+     - +1016.2
+     - +1060.5
+     - +21.0
+     - +16.4
+     - 0
+     - 0
+     - 1 h 11 min
+     - 9.6
+     - pass
+   * - ``dct_jet_strip_row``
+     - 19,440
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_jet_strip_sum``
+     - 16,247
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_jet_strip_tower``
+     - 22,684
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_jet_strip_max``
+     - 11,342
+     - +389.5
+     - +774.3
+     - +51.0
+     - +31.6
+     - 0
+     - 0
+     - 1 h 49 min
+     - 3.8
+     - pass
+   * - ``dct_jet_seed``
+     - 24,259
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_jet_pileup``
+     - 39,006
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_jet_calib``
+     - 12,157
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished, the kernel stopped the router for lack of memory after
+       85 minutes
+   * - ``dct_jet_glue``
+     - 8,692
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_sum_cordic_met``
+     - 26,131
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_sum_cordic_mht``
+     - 30,174
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_sum_glue``
+     - 37,651
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_mem_slice_cal``
+     - 10,137
+     - +391.1
+     - +791.7
+     - +12.1
+     - +11.8
+     - 0
+     - 0
+     - 2 h 49 min
+     - 4.7
+     - pass
+   * - ``dct_mem_slice_jet``
+     - 10,268
+     - +438.8
+     - +811.1
+     - +12.8
+     - +9.2
+     - 0
+     - 0
+     - 1 h 28 min
+     - 5.9
+     - pass
+   * - ``dct_mem_maint``
+     - 14,976
+     - +373.7
+     - +788.1
+     - +20.0
+     - +14.6
+     - 0
+     - 0
+     - 1 h 17 min
+     - 9.0
+     - pass
+   * - ``dct_mem_glue``
+     - 8,694
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_cfg``
+     - 5,488
+     - +349.4
+     - +1230.0
+     - +18.6
+     - +18.1
+     - 0
+     - 0
+     - 44 min
+     - 3.1
+     - pass, on older RTL
+   * - ``dct_out``
+     - 12,920
+     - +859.1
+     - +1466.4
+     - +19.2
+     - +17.1
+     - 0
+     - 0
+     - 1 h 08 min
+     - 5.2
+     - pass
+   * - ``dct_srt``
+     - 37,866
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_mon``
+     - 24,291
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_spy``
+     - 37,114
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+
+The cells of the own-logic units include a buffer that synthesis puts on
+every input port. Buffers are most of the cells of ``dct_jet_glue`` (8,051 of
+8,692) and about half of those of ``dct_egm_glue`` (3,242 of 6,642).
+
+The units whose die is set by their port count have so far been taken only up
+to global placement (``make pnr-place-<unit>``). The slack in the table is the
+flow's estimate from that placement, without a route. ``dct_sum_glue`` fits
+its die at 40% utilization, and ``dct_lnk_store`` has not been placed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout unit
+     - Signal ports
+     - Cell area (um2)
+     - Die side (um)
+     - Pin and global placement
+     - Setup slack after global placement (ps)
+     - Time
+     - Peak memory (GB)
+   * - ``dct_lnk_glue``
+     - 20,250
+     - 880
+     - 349.9
+     - pass
+     - +570
+     - 24 min
+     - 1.3
+   * - ``dct_jet_glue``
+     - 14,296
+     - 688
+     - 247.6
+     - pass
+     - +774
+     - 9 min
+     - 0.9
+   * - ``dct_mem_glue``
+     - 11,510
+     - 820
+     - 199.7
+     - pass
+     - +523
+     - 17 min
+     - 0.8
+   * - ``dct_cal_glue``
+     - 6,906
+     - 2,858
+     - 120.6
+     - pass
+     - +804
+     - 7 min
+     - 0.8
+   * - ``dct_lnk_store``
+     - 6,389
+     - 3,298
+     - 111.7
+     - not run
+     -
+     -
+     -
+   * - ``dct_sum_glue``
+     - 2,029
+     - 4,217
+     - 104.7
+     - not run
+     -
+     -
+     -
+
+On ``dct_lnk_glue`` the timing-driven placement added 8,517 buffers on 3,805
+long nets, which brought the placed area to 2,531 um2.
+
+Netlist test
+------------
+
+``make netlist-test`` synthesizes dct_top at ``CORE=8`` unit by unit with the
+layout config and runs the CORE 8 test ``top_netlist`` with ``+trace``, which
+records every port in every cycle. The test configures a few table rows over
+APB and commits them, and its frames are compared with the reference model.
+The Icarus testbench in ``dv/netlist/`` replays that trace on the netlist with
+the platform's RVT cell models, ``empty.v`` and our own fakeram models, and
+every flop and SRAM starts at X. It fails on an unknown ``out_valid``,
+``out_data``, ``pready``, ``pslverr`` or ``irq`` after reset is first
+released, and on any difference from the RTL run in those outputs and in
+``prdata`` of a read. The layout config leaves out the spy's fakeram7_2048x39,
+so the testbench has its own model of it.
+
+The last run, from scratch on the RTL of commit 3946c93, passed. It took 3,663
+cycles with 246 APB transfers and 370 output frames (8 of them with jets or
+sums), and every control output was known from the release of reset on. It ran
+for 1 h 38 min with a peak of 7.4 GB on a shared machine. The netlist had
+684,247 cells:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+   * - dct_jet
+     - 129,696
+   * - dct_mem
+     - 110,127
+   * - dct_cal
+     - 103,481
+   * - dct_sum
+     - 96,910
+   * - dct_lnk
+     - 85,341
+   * - dct_egm
+     - 65,795
+   * - dct_spy
+     - 36,898
+   * - dct_mon
+     - 24,291
+   * - the rest (dct_srt, dct_out, dct_cfg and the top level)
+     - 31,708
