@@ -77,8 +77,8 @@ column names the test or run that shows the case.
      - high
      - Layout runs unit by unit at CORE 8 from one config and SDC, with
        dct_mem as its slices. make synth times the full design.
-     - ``make synth`` and ``make pnr`` (figures in the README, section
-       Layout at the reduced size). ``make pnr`` has not yet passed on every
+     - ``make synth`` and ``make pnr`` (figures in Physical design,
+       Synthesis and Layout). ``make pnr`` has not yet passed on every
        layout unit.
    * - Software reading back the active JET table takes every phase 8, so no
        write-back or scrub runs and upsets pile up.
@@ -151,3 +151,61 @@ column names the test or run that shows the case.
      - ``top_rollback_walk`` (CANCEL), ``top_rollback_walk_resync``
        (resync), and the protocol model (``make model``), which finds the
        hang with the old rule
+
+Tau finder
+----------
+
+The tau finder changed the architecture, so its plan was reviewed in the same
+way, against the requirements, the plan and the interface and sorter sections
+of the block as built. The plan was fixed as each row states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With a seed test over the 3 x 3 window only, T = 60 at core (5, 8)
+       and T = 40 at (5, 6) both seed, and each takes the other as its phi
+       strip. One deposit then gives two isolated taus of ET 100, and the
+       ghost comes first because its slot is lower.
+     - high
+     - The seed test covers the whole 3 x 5 cluster footprint (eta +- 1,
+       phi +- 2) with the e/gamma tie pattern.
+     - ``top_tau_split`` (two peaks two phi rows apart, with and without a
+       middle tower, give one tau, and equal-energy pairs at every offset of
+       the footprint)
+   * - Started one cycle after dct_egm at CORE 16, tau steps 6 and 7 read rows
+       13 to 17 of a 12-row store after groups 1 and 2 of the next crossing
+       have overwritten them. C and I of core rows 12 to 15 then mix two
+       crossings.
+     - medium
+     - dct_tau runs its steps in the same cycles as dct_egm, and its row
+       store is sized for the 7 x 7 window at that timing.
+     - ``top_tau_back_to_back`` (towers only in core rows 12 to 15 of one
+       crossing and rows 1 to 5 of the next, every frame compared with the
+       model) and the step schedule assertion of the dct_tau checker
+   * - With ``EGM_EN=0`` the row-store modules shared with dct_egm are
+       missing from the lite file list. A tau list held in the e/gamma delay
+       of dct_srt is never loaded, because ``egm_srt_valid`` is tied low, so
+       word 7 goes out stale.
+     - medium
+     - The lite build keeps the tau finder, and the shared modules are in the
+       common file list. The tau list has its own done strobe and hold
+       registers outside the e/gamma generate block. A ``TAU_EN=0`` build is
+       linted, elaborated and run.
+     - ``top_tau_lite`` (lite build with taus in every crossing), ``make
+       lint`` and ``make elab`` of the notau build, and ``top_tau_notau``
+   * - The three tau words make the checksum walk feed 12 parameter words
+       instead of 9. RESULT in the CORE 16 commit example then moves from
+       ``P0 + 4`` to ``P0 + 7``, and software that checksums 9 words gets
+       MISMATCH. If the words were left out with ``TAU_EN=0``, software could
+       not tell how many words to checksum.
+     - low
+     - The tau words are mapped and walked in every build, and the interface
+       specification gives the 12-word walk timing. CAPS bit 2 (TAU) tells
+       software whether the build has the tau finder.
+     - the 12-word commit tests (tau parameters changed, checksum over 12
+       words) on the full, lite and notau builds, and the walk timing tests
