@@ -24,7 +24,7 @@ the same for the lite build.
 The figures below come from ``make synth`` with ``SYNTH_CORES=3``, run from
 scratch on the RTL of commit 3946c93, which took about an hour on a shared
 machine. The lite row comes from ``make synth-lite`` on the same RTL, which
-took 28 minutes. The per-unit figures of the lite build were not recorded. The
+took 28 minutes. Per-unit figures of the lite build are not given here. The
 area includes the macros. A unit's slack is the worst over its endpoints in
 the assembled design, so its worst path may start in another unit.
 
@@ -209,7 +209,8 @@ These targets run part of the flow:
    * - ``make pnr-synth-<unit>``
      - the synthesis of one unit, with its cell count
    * - ``make pnr-place-<unit>``
-     - one unit up to global placement, without a route
+     - a unit synthesized by ``make pnr-synth-<unit>``, up to global
+       placement and without a route
    * - ``make pnr-check``
      - the check alone, on the reports already built
 
