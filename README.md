@@ -99,7 +99,11 @@ the wall and CPU time of every target. `JOBS` sets the compile and test jobs
 (all cores by default), and `BUILD=full` or `BUILD=lite` limits lint and elab
 to one build. A single test runs as, for example,
 `build/tb-core8/Vdct_tb +test=top_rollback +seed=16`, and the test plan
-(Running a test) gives its options.
+(Running a test) gives its options. The runner prints the wall and CPU time of
+every entry and starts the entries that cost most in `dv/test_costs.tsv`
+first. After a change that moves the cost of an entry a lot, that list is
+written again with `python3 dv/scripts/run_tests.py dv/tests.list --jobs 2
+--write-costs dv/test_costs.tsv`.
 
 | Target | What it does |
 | --- | --- |
@@ -108,7 +112,7 @@ to one build. A single test runs as, for example,
 | `make test` | every unit and top-level test in `dv/tests.list`, the top-level tests writing coverage data |
 | `make coverage` | merges and reports the line, branch and cover point coverage that the top-level tests of `make test` wrote on the full, lite and CORE 8 builds |
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (`MUTANT_IDS` picks rows) |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (`MUTANT_IDS` picks rows). A baseline takes the verdict of `make test` when no file has changed since that run began |
 | `make model` | Murphi model of the table access protocol (outside CI) |
 | `make synth`, `make synth-lite` | full-size synthesis and timing on ASAP7 of the full and the lite build (outside CI) |
 | `make pnr` | layout on ASAP7 at the reduced size `CORE=8` (a 16 x 16 grid with 16 lanes), unit by unit from one config and one SDC, then the report check (outside CI) |
@@ -138,7 +142,7 @@ gone. The test plan (Cover points) gives the details.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 120 top-level entries (minimum and maximum 72 in each), counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in all 142 entries of `dv/tests.list` (120 top-level, on the full, lite and CORE 8 builds), 369,633 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 662e149 | `make test` |
+| Output frames against the reference model | every frame equal | every frame equal in all 142 entries of `dv/tests.list` (120 top-level, on the full, lite and CORE 8 builds), 369,633 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 662e149, and no entry is listed as a known issue | `make test` |
 | Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,255 frames), with a lane losing alignment across every third swap, and 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
 | Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
