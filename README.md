@@ -112,7 +112,7 @@ written again with `python3 dv/scripts/run_tests.py dv/tests.list --jobs 2
 | `make test` | every unit and top-level test in `dv/tests.list`, the top-level tests writing coverage data |
 | `make coverage` | merges and reports the line, branch and cover point coverage that the top-level tests of `make test` wrote on the full, lite and CORE 8 builds |
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (`MUTANT_IDS` picks rows). A baseline takes the verdict of `make test` when no file has changed since that run began |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (`MUTANT_IDS` picks rows). A baseline takes the pass of its test from `make test` when no source file has changed since that run began |
 | `make model` | Murphi model of the table access protocol (outside CI) |
 | `make synth`, `make synth-lite` | full-size synthesis and timing on ASAP7 of the full and the lite build (outside CI) |
 | `make pnr` | layout on ASAP7 at the reduced size `CORE=8` (a 16 x 16 grid with 16 lanes), unit by unit from one config and one SDC, then the report check (outside CI) |
