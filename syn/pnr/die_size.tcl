@@ -1,8 +1,8 @@
 # Die size and pin layers of a layout unit from its port count
 #
 # A unit whose pins fit the die of CORE_UTILIZATION keeps it, with pins on M4
-# and M5. A unit with more pins gets a larger square die with pins on M4 to M7
-# and a coarser global placement grid.
+# and M5. A unit with more pins gets its pins on M4 to M7 and a coarser global
+# placement grid, and a larger square die if that die is still too small.
 
 # Pins on every second track, the place_pins default
 set ::dct_pin_tracks 2
@@ -69,9 +69,16 @@ proc dct_size_die { } {
   puts "dct die: $pins pins, [dct_pin_slots $die_side $::dct_pin_layers_narrow] slots on M4 and M5\
     of the [format %.1f $die_side] um die of ${utilization}% utilization"
 
-  # Smallest side whose wide slots take the pins at the fill limit
+  # Smallest side whose wide slots take the pins at the fill limit. A unit
+  # with many cells may already have that room at its own utilization, and
+  # then keeps its die and only moves its pins to the wide layers.
   set unit_slots [expr { [dct_pin_slots 1000.0 $::dct_pin_layers_wide] / 1000.0 }]
-  set die_side [expr { $pins / ($::dct_pin_fill * $unit_slots) + 2.0 * $::dct_pin_corner }]
+  set pin_side [expr { $pins / ($::dct_pin_fill * $unit_slots) + 2.0 * $::dct_pin_corner }]
+  if { $pin_side <= $die_side } {
+    puts "dct die: $pins pins fit the wide layers of the [format %.1f $die_side] um die"
+    return
+  }
+  set die_side $pin_side
   set core_side [expr { $die_side - 2.0 * $margin }]
   set utilization [expr { floor(1.0e6 * $area / ($core_side * $core_side)) / 1.0e4 }]
   puts "dct die: $pins pins need a die of [format %.1f $die_side] um,\
