@@ -183,9 +183,10 @@ The floorplan makes a square core at ``CORE_UTILIZATION=40`` with a 1 um
 margin, and pins go on every second track of M4 (left and right) and M5 (top
 and bottom). The own-logic units have far more port bits than cells, so
 ``syn/pnr/die_size.tcl`` checks every unit before the floorplan. If the ports
-would fill more than 80% of those pin slots, it grows the die until they fill
-80% of the slots on M4 to M7 and runs both global placements on 256 x 256
-bins. Every other unit is left as it was.
+would fill more than 80% of those pin slots, it puts the pins on M4 to M7 and
+runs both global placements on 256 x 256 bins. Where the ports would still
+fill more than 80% of the slots on the four layers, it also grows the die
+until they fill 80%. Every other unit is left as it was.
 
 ``syn/pnr/check_reports.py`` reads the flow's reports and fails on a missing
 report or section, a router DRC violation, an unrouted net, a port of the
