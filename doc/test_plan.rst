@@ -515,6 +515,25 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        ROLLBACKs issued after the relock
      - rollback while the walk of a failed commit runs
      - CORE 8
+   * - ``top_commit_tau``
+     - The tau words of PARAM (9 to 11) at their reset values in both banks,
+       their field widths, byte strobes and SLVERR in the active bank; a
+       commit whose checksum the test computes over only 9 PARAM words fails
+       with MISMATCH while WALK_CRC shows the 12-word value, the 12-word
+       checksum swaps, and a TAU_ISO_RATIO written after the checksum was
+       taken fails the next commit. The test computes the CRC-32 itself from
+       the tables and words it wrote, as software does
+     - checksum over 12 PARAM words in every build
+     - full, lite, notau
+   * - ``top_rollback_tau``
+     - Commits and rollbacks that switch between tau words under traffic of
+       isolated narrow deposits, one bank with a seed threshold of 1 and every
+       tau isolated, the other with a threshold of 150, then new tau words in
+       that bank. Besides the model compare, every frame is checked against
+       the words of its own epoch (epoch only changes in a BCN 0 frame and
+       stays in its bank, every tau at or above the threshold and in order)
+     - no crossing mixes banks
+     - full, CORE 8
    * - ``top_drain``
      - Jets in every slot, commit, reads of the old bank's JET rows during the
        drain and a second COMMIT at once, three rounds
@@ -810,9 +829,10 @@ walk read and D the cycle in which the post-reset clear is done.
        ``I_k - 2`` to ``I_k + 1``, counted as a corrected APB read only up
        to ``I_k``), ``top_stress``
    * - commit check Q and the decision point of the target
-     - Q up to the decision phase 8 arms the commit and swaps at the target,
+     - Q before the decision phase 8 arms the commit and swaps at the target,
        a later Q finds the target orbit current and fails with PAST
-     - ``top_contend_check_decision`` (Q from ``P0_s - 3`` to ``P0_s + 1``)
+     - ``top_contend_check_decision`` (Q in ``P0_s - 3``, ``P0_s - 2``,
+       ``P0_s`` and ``P0_s + 1``; Q is ``I_L + 18`` and so never a phase 8)
    * - commit and an uncorrectable shadow row found by the walk
      - UE at Q
      - ``top_ue_repair``, ``top_walk_after_ue``
@@ -834,10 +854,23 @@ walk read and D the cycle in which the post-reset clear is done.
      - ``top_contend_cancel_commit_swap``,
        ``top_contend_cancel_rollback_swap`` (access ``P0_s - 3`` to
        ``P0_s + 1``)
-   * - ROLLBACK and a BCN 0 crossing
-     - swap at the next BCN 0 crossing; the last access that still reaches
-       it is not given
-     - ``top_contend_rollback_bc0`` (access ``P0_b - 4`` to ``P0_b + 1``)
+   * - ROLLBACK and a BCN 0 crossing b
+     - access up to ``P0_b - 1`` swaps at b, from ``P0_b`` at the BC0
+       crossing of the next orbit, OKAY in ``a + 1`` either way; when b is
+       the swap crossing of a commit or rollback, SLVERR up to ``P0_b`` and
+       a swap back an orbit later from ``P0_b + 1``
+     - ``top_rollback_bc0_phase0`` (access ``P0_b - 2`` to ``P0_b + 1``
+       alone, ``P0_b - 1`` to ``P0_b + 2`` after a commit and ``P0_b`` and
+       ``P0_b + 1`` after a rollback swapping at b, CFG_STATUS in
+       ``P0_b + 5``), ``top_contend_rollback_bc0`` (access ``P0_b - 4`` to
+       ``P0_b + 1``)
+   * - ROLLBACK between a lock and the BC0 crossing of the next orbit
+     - SLVERR while LOCKED reads 0 in the access cycle, otherwise a swap at
+       the BC0 crossing of orbit ``ORBIT_PRESET + 1``, never at the lock
+       crossing
+     - ``top_rollback_before_lock`` (the cycle L in which LOCKED rises,
+       measured in three relocks, access ``L - 1`` to ``L + 1``,
+       ``P0_k - 1`` to ``P0_k + 1`` of the lock crossing k and in mid-orbit)
    * - ROLLBACK while the walk of a failed commit runs
      - SLVERR from ``G + 1`` to ``I_L + 5``
      - ``top_rollback_walk``, ``top_rollback_walk_resync``
@@ -854,6 +887,17 @@ walk read and D the cycle in which the post-reset clear is done.
    * - table, parameter and clear writes during the drain
      - SLVERR to the draining bank
      - ``top_drain_commit``
+   * - table, parameter and clear writes at the end of the drain
+     - checked in the access cycle: SLVERR in ``a + 1`` up to ``P0_(s+9)``,
+       accepted from ``P0_(s+9) + 1``, DIRTY only after an accepted one
+     - ``top_write_drain_end`` (each kind with access ``P0_(s+9) - 1`` to
+       ``P0_(s+9) + 1``, the word read before and after)
+   * - drain while the block is unlocked
+     - every phase 0 is counted, so SHADOW_IN_USE reads 1 in ``P0_(s+9)``
+       and 0 from the cycle after, and writes follow it
+     - ``top_drain_unlocked`` (RESYNC in ``P0_s - 1``, ``P0_s + 39`` and
+       ``P0_s + 78``, CFG_STATUS and a PARAM write in ``P0_(s+9)`` and the
+       cycle after)
    * - COMMIT during the drain
      - SHADOW_IN_USE is 1 up to ``P0_(s+9)``, and the walk waits for
        ``W = P0_(s+9) + 1``
@@ -950,11 +994,16 @@ bank and a bank clear up one or two cycles before ``rst_n`` falls, holds them
 through the reset and checks that ``pready`` stays low in reset and that they
 complete in ``D + 1``, ``D + 4``, ``D + 5`` or, for the tables, after D.
 
-The specification leaves two of these meetings open. A ROLLBACK with
-access up to ``P0_b - 1`` swaps at b in the design, and one at ``P0_b`` an
-orbit later. The cycle in which a shadow-side write checks whether its bank
-is in use is not given relative to its access cycle, so a write at the end of
-a drain is tested only loosely, where the model accepts either side of it.
+The drain cannot span a relock in a test. A relock waits for the next BC0
+event, at least 16 crossings after the swap crossing, so every drain that a
+resync interrupts has ended before the block locks again.
+
+The cycle in which LINK_STATUS.LOCKED rises after a lock event is not given,
+so the model follows the design's response to a ROLLBACK from the last
+cycles of a lock collection to four cycles after its own lock decision, and
+``top_rollback_before_lock`` checks that response against LOCKED as read in
+the same cycle of another relock. In the design LOCKED first reads 1 two
+cycles before the phase 0 of the lock crossing.
 
 Two more meetings are not checked at their boundary. Reads of BCN, ORBIT,
 LINK_STATUS and the LANE_ALIGNED registers meet the phase 0 or the lane event

@@ -898,7 +898,8 @@ ApbResult DctModel::shadow_write_check(int bank, int seen_slverr) const {
   bool refused = bank == bank_.active || draining || shadow_locked();
   bool open = bank != bank_.active && !shadow_locked() && !draining && config_changed_ != drain_end_ &&
               recent(config_changed_, phase_slack_);
-  if (commit_uncertain_) open = true;
+  // a commit doomed by the scrub bound may still lock the shadow in the design
+  if (commit_uncertain_ || commit_doomed_) open = true;
   if (open) {
     result.slverr_known = false;
     if (seen_slverr >= 0) refused = seen_slverr != 0;

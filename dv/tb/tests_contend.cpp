@@ -986,6 +986,7 @@ enum class ShadowWrite { kParam, kTable, kClear };
 void test_write_drain_end(Bench& bench) {
   lock(bench);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
   auto& rng = bench.rng();
   const char* names[] = {"PARAM write", "table write", "ROW clear"};
   uint32_t epoch = 0xE0;
@@ -998,17 +999,19 @@ void test_write_drain_end(Bench& bench) {
       commit_armed(bench);
 
       // the word that the write changes, read in the old bank while it is in use
-      int row = pick(rng, 0, bench.model().table_rows(0) - 1);
-      int word = pick(rng, 0, 5);
-      uint16_t address = kind == ShadowWrite::kParam
-                             ? static_cast<uint16_t>(DCT_REG_PARAM(old_bank) + DCT_PAR_HT_THR)
-                             : static_cast<uint16_t>(DCT_WIN_CAL(old_bank) + DCT_ROW_STRIDE * row + 4 * word);
+      uint16_t address = static_cast<uint16_t>(DCT_REG_PARAM(old_bank) + DCT_PAR_HT_THR);
       uint32_t before = bench.read(address);
+      int row = 0;
+      for (int attempt = 0; kind != ShadowWrite::kParam && attempt < 8 && (attempt == 0 || before == 0); ++attempt) {
+        row = pick(rng, 0, bench.model().table_rows(0) - 1);
+        address = static_cast<uint16_t>(DCT_WIN_CAL(old_bank) + DCT_ROW_STRIDE * row + 4 * pick(rng, 0, 5));
+        before = bench.read(address);
+      }
       uint32_t data = kind == ShadowWrite::kParam ? (before + 1) & 0xFFFFu : before ^ 0xA5A5A5A5u;
       uint32_t written = kind == ShadowWrite::kClear ? 0u : data;
       if (kind == ShadowWrite::kClear) {
         data = DCT_TABLE_CLEAR_ROW | static_cast<uint32_t>(row) | (old_bank ? DCT_TABLE_CLEAR_BANK_B : 0u);
-        if (before == 0) bench.note("the cleared row word was zero already");
+        if (before == 0) bench.error("no nonzero word found in the row to clear");
       }
       uint64_t last = phase0(bench, s + 9);
       if (bench.cycle() + 2 > phase0(bench, s)) bench.error("no room before the swap");
@@ -1073,13 +1076,16 @@ void test_rollback_before_lock(Bench& bench) {
     bench.wait_lock(2 * kOrbit);
     bench.run_crossings(3);
   }
-  bench.note("LOCKED reads 0 in P0_k " + std::to_string(low) + " and 1 in P0_k " + std::to_string(high));
+  bench.note("LOCKED reads 0 with access P0_k + (" + std::to_string(low) + ") and 1 with P0_k + (" + std::to_string(high) + ")");
   if (high != low + 1) {
     bench.error("LINK_STATUS.LOCKED rises in no single cycle before the lock crossing");
     return;
   }
 
-  const int offsets[] = {high - 1, high, high + 1, -1, 0, 1, 9 * 6 + 4};
+  std::vector<int> offsets = {high - 1, high, high + 1};
+  for (int offset : {-1, 0, 1, 9 * 6 + 4}) {
+    if (offset > high + 1) offsets.push_back(offset);
+  }
   for (int offset : offsets) {
     wait_shadow_free(bench);
     int active = bench.model().active_bank();

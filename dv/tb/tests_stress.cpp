@@ -435,7 +435,7 @@ void Stress::commit() {
   if (commit_pending_ || rollback_pending_ || config_frozen()) return;
   int shadow = bench_.shadow_bank();
   dct::Params params = random_params(rng_);
-  for (uint32_t w = 0; w < DCT_PARAM_WORDS; ++w) {
+  for (int w = 0; w < 9; ++w) {
     if (w == 0 || rng_() % 3 == 0) bench_.write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * w), params.word(w));
   }
   dct::DctModel& model = bench_.model();
