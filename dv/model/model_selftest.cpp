@@ -835,6 +835,68 @@ void test_walk_example(int core, bool nine_words) {
   }
 }
 
+// Meetings at a swap, with the phase counter one cycle behind the
+// specification as in the testbench. A write is reported after the cycle of
+// its pready, a + 1. After a swap at P0_s, PARAM writes to the old bank with
+// access P0_(s+9) - 1, P0_(s+9) and P0_(s+9) + 1 get SLVERR, SLVERR and
+// OKAY. A ROLLBACK with access P0_b - 1 swaps at b, and one with access P0_b
+// at the BC0 crossing of the next orbit.
+void test_meetings() {
+  Bench bench(8);
+  bench.model.set_phase0_offset(3);
+  for (int l = 0; l < bench.model.lanes(); ++l) bench.skew[l] = l % 3;
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(200);
+  int old_bank = bench.model.active_bank();
+  int shadow = 1 - old_bank;
+  bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH, 0x21);
+  bench.commit(shadow_crc(bench.model, shadow), 2);
+
+  // the model swaps one cycle after P0_s
+  auto run_to_swap = [&](int from) {
+    for (int i = 0; i < 9 * 200 && bench.model.active_bank() == from; ++i) bench.run(1);
+    return bench.cycle - 2;
+  };
+  uint64_t p0_s = run_to_swap(old_bank);
+  auto write_at = [&](uint64_t access, uint16_t addr, uint32_t data) {
+    bench.run(static_cast<int>(access + 2 - bench.cycle));
+    bench.model.apb_access(access);
+    return bench.write(addr, data);
+  };
+  uint64_t last = p0_s + 81;
+  uint16_t epoch = static_cast<uint16_t>(DCT_REG_PARAM(old_bank) + DCT_PAR_EPOCH);
+  bool first = write_at(last - 1, epoch, 0x31).slverr;
+  bool second = write_at(last, epoch, 0x32).slverr;
+  bool dirty_before = bench.status() & DCT_CFG_STATUS_DIRTY;
+  bool third = write_at(last + 1, epoch, 0x33).slverr;
+  check(first && second && !third && !dirty_before && (bench.status() & DCT_CFG_STATUS_DIRTY) &&
+            bench.read(epoch).rdata == 0x33,
+        "meetings: PARAM writes at the end of the drain get SLVERR, SLVERR and OKAY");
+
+  // a clean shadow again, then ROLLBACK one cycle before and in P0_b
+  bench.write(DCT_REG_PARAM(old_bank) + DCT_PAR_EPOCH, 0);
+  bench.commit(shadow_crc(bench.model, old_bank), 2);
+  run_to_swap(shadow);
+  bench.run(9 * 12);
+  for (int offset = -1; offset <= 0; ++offset) {
+    int active = bench.model.active_bank();
+    // P0 of the next BC0 crossing: the phase 0 in which BCN 0 shows
+    uint64_t p0_b = 0;
+    while (p0_b == 0) {
+      bench.run(1);
+      if (bench.model.phase() == 4 && bench.read(DCT_REG_BCN).rdata == bench.orbit_len - 2)
+        p0_b = bench.cycle - 1 - 4 - 1 + 2 * 9;
+    }
+    check(!write_at(p0_b + static_cast<uint64_t>(offset), DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK).slverr,
+          "meetings: ROLLBACK accepted");
+    uint64_t swap = run_to_swap(active);
+    std::string what = offset < 0 ? "meetings: ROLLBACK in P0_b - 1 swaps at b" : "meetings: ROLLBACK in P0_b waits an orbit";
+    check(swap == p0_b + (offset < 0 ? 0 : 9 * bench.orbit_len), what);
+    bench.run(9 * 12);
+  }
+}
+
 void test_lock() {
   // a late lane shuts the event out until it is masked or FORCE_LOCK is set
   Bench bench(8);
@@ -933,6 +995,7 @@ int main(int argc, char** argv) {
   test_walk_example(16, false);
   test_walk_example(8, false);
   test_walk_example(16, true);
+  test_meetings();
   test_lock();
   test_repair_and_scrub();
   std::printf("model self-test: %d checks, %d failures\n", checks, failures);
