@@ -1240,6 +1240,25 @@ never mixes banks or epochs. A bank is in use while it is active and for 9
 crossings after it stops being active (``DRAIN_XINGS``, counted in phase 0s
 starting with the swap crossing). A bank in use takes no shadow-side access.
 
+The drain counts phase 0s of the phase counter, which runs whether or not the
+block is locked (see `Crossing timing`_). A resync or a loss of lock during a
+drain therefore neither stops nor restarts it. In this section and the next,
+``P0_s`` is the phase 0 of the swap crossing and ``P0_(s+k)`` is the k-th
+phase 0 after it, whether or not a crossing is processed in it. The old bank
+is in use, and SHADOW_IN_USE reads 1, in cycles ``P0_s + 1`` to
+``P0_(s+9)``. By then the last crossing tagged with the old bank has left
+``dct_out``.
+
+A table write, PARAM write or TABLE_CLEAR to the old bank is checked in its
+access cycle a. At the end of a drain, one with a at or before ``P0_(s+9)``
+returns SLVERR in ``a + 1`` and changes nothing, and one with a at
+``P0_(s+9) + 1`` or later is accepted unless another rule refuses it. For
+example, PARAM writes to the old bank with access cycles ``P0_(s+9) - 1``
+(the phase 8 before the last drain phase 0), ``P0_(s+9)`` and
+``P0_(s+9) + 1`` get SLVERR, SLVERR and OKAY, each with ``pready`` in
+``a + 1``, and only the last one sets DIRTY, from ``a + 1``. An accepted
+table write then uses the SRAM as given in `Shadow-side access`_.
+
 Commit
 ~~~~~~
 
@@ -1318,9 +1337,9 @@ write-backs, scrub reads and reads of a bank in use take phase 8, and the
 datapath does not read the shadow once its drain has ended.
 
 After a swap at phase 0 ``P0_s``, SHADOW_IN_USE is 1 in cycles ``P0_s + 1``
-to ``P0_(s+9)``, so a COMMIT written during the drain has ``W = P0_(s+9) +
-1`` and otherwise ``W = C``. With no other APB transfer and no earlier walk
-still running, ``G = W + 1``. A walk holds the port from G to ``I_L + 5``,
+to ``P0_(s+9)`` (see `Configuration`_), so a COMMIT written during the drain
+has ``W = P0_(s+9) + 1`` and otherwise ``W = C``. With no other APB transfer
+and no earlier walk still running, ``G = W + 1``. A walk holds the port from G to ``I_L + 5``,
 and an APB table transfer holds it from its access cycle to its ``pready``.
 An APB table transfer that waits for a walk completes exactly as a transfer
 with access cycle ``I_L + 5`` would.
@@ -1430,13 +1449,37 @@ orbit 8, and arms at CORE 8, where crossing ``m + 18`` is BCN 58 of orbit 7.
 Rollback
 ~~~~~~~~
 
-ROLLBACK swaps the banks back at phase 0 of the next crossing with BCN 0. It
-is accepted only if a swap has happened since reset, the shadow has not been
-written or cleared since the last swap, no commit or rollback is pending and
-no checksum walk is running.
-From acceptance until the swap the shadow is locked and COMMIT returns SLVERR.
-After the swap RESULT is ROLLBACK, and the headers carry the epoch and the
-CONFIGURED state of the bank that is active again.
+ROLLBACK swaps the banks back at phase 0 of the next processed crossing with
+BCN 0. It is accepted only if a swap has happened since reset, the shadow has
+not been written or cleared since the last swap, no commit or rollback is
+pending, the block is locked and no checksum walk is running. From acceptance
+until the swap the shadow is locked and COMMIT returns SLVERR. After the swap
+RESULT is ROLLBACK, and the headers carry the epoch and the CONFIGURED state
+of the bank that is active again.
+
+The swap of a crossing is decided in the phase 8 that issues it, as for a
+commit. A ROLLBACK with access cycle a therefore swaps at the phase 0
+``P0_s`` of the first processed BC0 crossing with ``P0_s >= a + 1``. With b
+the next BC0 crossing, a ROLLBACK with a at or before ``P0_b - 1`` (the phase
+8 that issues b) swaps at ``P0_b``, and one with ``a = P0_b`` or
+``a = P0_b + 1`` is accepted and swaps at the BC0 crossing of the next orbit.
+Each of these writes returns OKAY in ``a + 1``. ROLLBACK_PENDING reads 1
+from ``a + 1`` to ``P0_s``, so only in ``P0_b`` for ``a = P0_b - 1``. From
+``P0_s + 1`` RESULT is ROLLBACK, ROLLBACK_PENDING and DIRTY are 0, ACTIVE and
+EPOCH show the bank that is active again and SHADOW_IN_USE is 1.
+
+When b is itself the swap crossing of a commit or rollback, a ROLLBACK with
+access cycle up to ``P0_b`` returns SLVERR, because that commit or rollback
+is still pending, and one with access cycle ``P0_b + 1`` or later is accepted
+and swaps back at the BC0 crossing of the next orbit.
+
+Crossings 0 and 1 of the lock orbit are not processed (see `Lock`_), so the
+lock crossing is never a swap crossing. A ROLLBACK is refused while
+LINK_STATUS.LOCKED, as a read with the same access cycle would return it, is
+0, and a resync fails a pending rollback with RESYNC, so no rollback is
+pending when a lock starts. A ROLLBACK accepted after the lock, before the
+phase 0 of the lock crossing or later in the lock orbit, swaps at the BC0
+crossing of orbit ``ORBIT_PRESET + 1``.
 
 Table clear
 ~~~~~~~~~~~
@@ -2242,6 +2285,21 @@ Concurrent requests
      - the rollback returns SLVERR until the walk has freed the table port
    * - writes during the drain
      - SLVERR to the draining bank
+   * - a table write, PARAM write or TABLE_CLEAR at the end of a drain
+     - decided in its access cycle a: SLVERR up to and including the last
+       drain phase 0 ``P0_(s+9)``, accepted from ``P0_(s+9) + 1`` (see
+       `Configuration`_)
+   * - drain while the block is unlocked
+     - the drain counts every phase 0, locked or not, so a resync neither
+       stops nor restarts it and SHADOW_IN_USE clears in ``P0_(s+9) + 1``
+   * - ROLLBACK and the phase 0 of a BC0 crossing b
+     - access cycle up to ``P0_b - 1`` swaps at ``P0_b``; access cycle
+       ``P0_b`` or later swaps at the BC0 crossing of the next orbit; when b
+       is the swap crossing of a pending commit or rollback, SLVERR up to
+       ``P0_b`` (see `Rollback`_)
+   * - ROLLBACK accepted before the lock crossing
+     - no swap at the lock crossing, which is not processed; the swap is at
+       the BC0 crossing of orbit ``ORBIT_PRESET + 1``
    * - resync during a commit or rollback
      - the commit or rollback fails with RESYNC
    * - a lane lost during a swap
