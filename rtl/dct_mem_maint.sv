@@ -30,7 +30,7 @@ module dct_mem_maint
     output logic           [          Slices-1:0]            maint_slice_apb_valid,
     output logic                                             maint_slice_apb_bank,
     output logic           [TABLE_ROW_ADDR_W-1:0]            maint_slice_apb_row,
-    output logic           [                 2:0]            maint_slice_apb_word,
+    output logic           [   WINDOW_WORD_W-1:0]            maint_slice_apb_word,
     input  logic                                             slice_maint_apb_taken_s0,
     input  logic                                             slice_maint_apb_done_s4,
     input  logic                                             slice_maint_apb_ue_s4,
@@ -46,9 +46,12 @@ module dct_mem_maint
   localparam int WalkRows = GRID * GRID / 4 + CORE * 8;
   localparam int WalkCountW = $clog2(WalkRows + 1);
   localparam int WalkBits = APB_WORDS_PER_ROW * APB_DATA_W;
-  localparam int CrcInputW = WalkBits + 32;
+  localparam int CrcInputW = WalkBits + CHECKSUM_W;
   localparam int StrobeW = dct_rs_pkg::strobe_width(SLOTS);
   localparam int JetRowShift = $clog2(JetSramRows);
+  localparam int DecTagW = 2;
+  localparam int TagBank = 0;
+  localparam int TagJet = 1;
 
   if (ROW_DATA_W > WalkBits || StrobeW * 8 < ROW_DATA_W) begin : g_width_error
     $error("dct_mem_maint: row data does not fit the APB view");
@@ -56,21 +59,21 @@ module dct_mem_maint
 
   // CRC-32 of one row (seven words) as a matrix, so every bit is one balanced
   // XOR tree instead of 224 chained shift steps.
-  typedef logic [31:0][CrcInputW-1:0] crc_matrix_t;
+  typedef logic [CHECKSUM_W-1:0][CrcInputW-1:0] crc_matrix_t;
 
   function automatic crc_matrix_t crc_row_matrix();
     crc_matrix_t matrix;
     logic [CrcInputW-1:0] unit;
-    logic [31:0] crc;
+    logic [CHECKSUM_W-1:0] crc;
     matrix = '0;
     for (int column = 0; column < CrcInputW; column++) begin
       unit = '0;
       unit[column] = 1'b1;
-      crc = unit[31:0];
+      crc = unit[CHECKSUM_W-1:0];
       for (int word = 0; word < APB_WORDS_PER_ROW; word++) begin
-        crc = dct_crc_pkg::crc32_word(crc, unit[32+32*word+:32]);
+        crc = dct_crc_pkg::crc32_word(crc, unit[CHECKSUM_W+APB_DATA_W*word+:APB_DATA_W]);
       end
-      for (int out = 0; out < 32; out++) begin
+      for (int out = 0; out < CHECKSUM_W; out++) begin
         matrix[out][column] = crc[out];
       end
     end
@@ -90,55 +93,55 @@ module dct_mem_maint
   } state_e;
 
   typedef struct packed {
-    dct_tbl_op_e           op;
-    logic                  bank;
-    logic [SliceW-1:0]     slice;
-    logic [AddrW-1:0]      row;
-    logic [2:0]            word;
-    logic [APB_DATA_W-1:0] wdata;
-    logic [3:0]            strb;
+    dct_tbl_op_e              op;
+    logic                     bank;
+    logic [SliceW-1:0]        slice;
+    logic [AddrW-1:0]         row;
+    logic [WINDOW_WORD_W-1:0] word;
+    logic [APB_DATA_W-1:0]    wdata;
+    logic [APB_STRB_W-1:0]    strb;
   } request_t;
 
-  state_e                    state;
-  request_t                  request;
-  request_t                  request_next;
-  logic                      clearing;
-  logic     [     AddrW-1:0] clear_row;
-  logic     [     AddrW-1:0] bank_clear_row;
-  logic     [     ROW_W-1:0] write_row;
+  state_e                      state;
+  request_t                    request;
+  request_t                    request_next;
+  logic                        clearing;
+  logic     [       AddrW-1:0] clear_row;
+  logic     [       AddrW-1:0] bank_clear_row;
+  logic     [       ROW_W-1:0] write_row;
 
   // Walk pointers in APB row order
-  logic     [    SliceW-1:0] walk_slice;
-  logic     [     AddrW-1:0] walk_row;
-  logic     [WalkCountW-1:0] walk_issued;
-  logic     [WalkCountW-1:0] walk_received;
-  logic     [          31:0] walk_crc;
-  logic                      walk_ue;
+  logic     [      SliceW-1:0] walk_slice;
+  logic     [       AddrW-1:0] walk_row;
+  logic     [  WalkCountW-1:0] walk_issued;
+  logic     [  WalkCountW-1:0] walk_received;
+  logic     [  CHECKSUM_W-1:0] walk_crc;
+  logic                        walk_ue;
 
   // Maintenance decoder path
-  logic                      read_go_s0;
-  logic                      walk_go_s0;
-  logic                      write_go_s0;
-  logic                      bank_clear_go_s0;
-  logic                      read_s1;
-  logic                      read_s2;
-  logic                      bank_s1;
-  logic                      bank_s2;
-  logic                      jet_s1;
-  logic                      jet_s2;
-  logic     [     ROW_W-1:0] row_s2;
-  logic                      dec_valid_s4;
-  logic     [ROW_DATA_W-1:0] dec_data_s4;
-  logic     [     ROW_W-1:0] dec_row_s4;
-  logic                      dec_corrected_s4;
-  logic                      dec_ue_s4;
-  logic     [           1:0] dec_tag_s4;
+  logic                        read_go_s0;
+  logic                        walk_go_s0;
+  logic                        write_go_s0;
+  logic                        bank_clear_go_s0;
+  logic                        read_s1;
+  logic                        read_s2;
+  logic                        bank_s1;
+  logic                        bank_s2;
+  logic                        jet_s1;
+  logic                        jet_s2;
+  logic     [       ROW_W-1:0] row_s2;
+  logic                        dec_valid_s4;
+  logic     [  ROW_DATA_W-1:0] dec_data_s4;
+  logic     [       ROW_W-1:0] dec_row_s4;
+  logic                        dec_corrected_s4;
+  logic                        dec_ue_s4;
+  logic     [     DecTagW-1:0] dec_tag_s4;
 
   // Target of a new request. CAL row r sits in position r % POS at SRAM row
   // r / POS, found by comparing with the multiples of POS.
-  logic     [    SliceW-1:0] cal_slice;
-  logic     [     AddrW-1:0] cal_row;
-  logic     [           7:0] cal_base;
+  logic     [      SliceW-1:0] cal_slice;
+  logic     [       AddrW-1:0] cal_row;
+  logic     [WINDOW_ROW_W-1:0] cal_base;
 
   always_comb begin
     cal_row  = '0;
@@ -146,7 +149,7 @@ module dct_mem_maint
     for (int multiple = 1; multiple < CalSramRows; multiple++) begin
       if (int'(cfg_mem_req.row) >= multiple * POS) begin
         cal_row  = AddrW'(multiple);
-        cal_base = 8'(multiple * POS);
+        cal_base = WINDOW_ROW_W'(multiple * POS);
       end
     end
     cal_slice = SliceW'(cfg_mem_req.row - cal_base);
@@ -160,7 +163,7 @@ module dct_mem_maint
     request_next.strb = cfg_mem_req.strb;
     if (cfg_mem_req.table_jet) begin
       request_next.slice = SliceW'(POS) + SliceW'(cfg_mem_req.row >> JetRowShift);
-      request_next.row   = AddrW'(cfg_mem_req.row & 8'(JetSramRows - 1));
+      request_next.row   = AddrW'(cfg_mem_req.row & WINDOW_ROW_W'(JetSramRows - 1));
     end else begin
       request_next.slice = cal_slice;
       request_next.row   = cal_row;
@@ -259,7 +262,7 @@ module dct_mem_maint
   end
 
   dct_rs_dec #(
-      .TAG_WIDTH(2)
+      .TAG_WIDTH(DecTagW)
   ) u_dec (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -275,18 +278,18 @@ module dct_mem_maint
   );
 
   // Word of the decoded row, and the read-modify-write update
-  logic [           7:0][APB_DATA_W-1:0] dec_words_s4;
-  logic [ROW_DATA_W-1:0]                 new_data_s4;
-  logic [   StrobeW-1:0]                 new_strobes_s4;
-  logic [     ROW_W-1:0]                 updated_row_s4;
-  logic [  WalkBits-1:0]                 walk_data_s4;
-  logic [          31:0]                 walk_crc_next_s4;
+  logic [WINDOW_WORDS-1:0][APB_DATA_W-1:0] dec_words_s4;
+  logic [  ROW_DATA_W-1:0]                 new_data_s4;
+  logic [     StrobeW-1:0]                 new_strobes_s4;
+  logic [       ROW_W-1:0]                 updated_row_s4;
+  logic [    WalkBits-1:0]                 walk_data_s4;
+  logic [  CHECKSUM_W-1:0]                 walk_crc_next_s4;
 
-  assign dec_words_s4 = (8 * APB_DATA_W)'(dec_data_s4);
+  assign dec_words_s4 = (WINDOW_WORDS * APB_DATA_W)'(dec_data_s4);
 
   // Word 6 ends at data bit 221, so the top of its last byte lane falls off.
   assign new_data_s4 = ROW_DATA_W'(WalkBits'(request.wdata) << (APB_DATA_W * request.word));
-  assign new_strobes_s4 = StrobeW'(request.strb) << (4 * request.word);
+  assign new_strobes_s4 = StrobeW'(request.strb) << (APB_STRB_W * request.word);
 
   dct_rs_update u_update (
       .mem_upd_row_s0   (dec_row_s4),
@@ -299,7 +302,7 @@ module dct_mem_maint
   assign walk_data_s4 = WalkBits'(dec_data_s4);
 
   always_comb begin
-    for (int out = 0; out < 32; out++) begin
+    for (int out = 0; out < CHECKSUM_W; out++) begin
       walk_crc_next_s4[out] = ^(CrcRowMatrix[out] &{walk_data_s4, walk_crc});
     end
   end
@@ -356,7 +359,7 @@ module dct_mem_maint
   logic [APB_DATA_W-1:0] rsp_rdata;
   logic                  walk_done;
   logic                  walk_result_ue;
-  logic [          31:0] walk_result_crc;
+  logic [CHECKSUM_W-1:0] walk_result_crc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,11 +493,11 @@ module dct_mem_maint
   // Events of the maintenance decoder
   always_comb begin
     maint_mem_event_s4 = '0;
-    maint_mem_event_s4.cal_corrected = dec_valid_s4 && !dec_tag_s4[1] && dec_corrected_s4;
-    maint_mem_event_s4.cal_ue = dec_valid_s4 && !dec_tag_s4[1] && dec_ue_s4;
-    maint_mem_event_s4.jet_corrected = dec_valid_s4 && dec_tag_s4[1] && dec_corrected_s4;
-    maint_mem_event_s4.jet_ue = dec_valid_s4 && dec_tag_s4[1] && dec_ue_s4;
-    maint_mem_event_s4.bank = dec_tag_s4[0];
+    maint_mem_event_s4.cal_corrected = dec_valid_s4 && !dec_tag_s4[TagJet] && dec_corrected_s4;
+    maint_mem_event_s4.cal_ue = dec_valid_s4 && !dec_tag_s4[TagJet] && dec_ue_s4;
+    maint_mem_event_s4.jet_corrected = dec_valid_s4 && dec_tag_s4[TagJet] && dec_corrected_s4;
+    maint_mem_event_s4.jet_ue = dec_valid_s4 && dec_tag_s4[TagJet] && dec_ue_s4;
+    maint_mem_event_s4.bank = dec_tag_s4[TagBank];
     maint_mem_event_s4.apb = dec_valid_s4;
   end
 

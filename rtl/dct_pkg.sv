@@ -180,6 +180,30 @@ package dct_pkg;
   localparam int CAPS_TAU = 2;
   localparam int CAPS_LANES_LSB = 8;
   localparam int CAPS_CORE_LSB = 16;
+  localparam int CAPS_FIELD_W = 8;
+
+  // Address fields and register bits of dct_cfg
+  localparam int APB_BYTE_W = $clog2(APB_STRB_W);
+  localparam int WINDOW_WORD_LSB = APB_BYTE_W;
+  localparam int WINDOW_ROW_LSB = WINDOW_WORD_LSB + WINDOW_WORD_W;
+  localparam int WINDOW_TABLE_BIT = WINDOW_ROW_LSB + WINDOW_ROW_W;
+  localparam int WINDOW_WORDS = 1 << WINDOW_WORD_W;
+  localparam int PARAM_BLOCK_W = 7;
+  localparam int PARAM_BANK_BIT = PARAM_BLOCK_W;
+  localparam int PARAM_PAGE_LSB = PARAM_BLOCK_W + 1;
+  localparam int PARAM_SLOT_W = PARAM_BLOCK_W - APB_BYTE_W;
+  localparam int PARAM_INDEX_W = $clog2(PARAM_WORDS);
+  localparam int LINK_STATUS_LOCKED = 0;
+  localparam int LINK_STATUS_SEEKING = 1;
+  localparam int CFG_STATUS_ACTIVE = 0;
+  localparam int CFG_STATUS_BUSY = 1;
+  localparam int CFG_STATUS_ARMED = 2;
+  localparam int CFG_STATUS_ROLLBACK_PENDING = 3;
+  localparam int CFG_STATUS_SHADOW_IN_USE = 4;
+  localparam int CFG_STATUS_CONFIGURED = 5;
+  localparam int CFG_STATUS_DIRTY = 6;
+  localparam int CFG_STATUS_RESULT_LSB = 8;
+  localparam int CFG_STATUS_EPOCH_LSB = 16;
 
   // Output header flags
   localparam int HDR_CONFIGURED = 0;
