@@ -13,6 +13,7 @@ module dct_cfg
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
     parameter  bit SPY_EN = 1'b0,
+    parameter  bit TAU_EN = 1'b1,
     localparam int GRID   = CORE + 2 * HALO,
     localparam int LANES  = GRID * GRID / 16
 ) (
@@ -25,8 +26,8 @@ module dct_cfg
     input logic penable,
     input logic pwrite,
     input logic [APB_DATA_W-1:0] pwdata,
-    input logic [3:0] pstrb,
-    input logic [2:0] pprot,
+    input logic [APB_STRB_W-1:0] pstrb,
+    input logic [APB_PROT_W-1:0] pprot,
     output logic pready,
     output logic [APB_DATA_W-1:0] prdata,
     output logic pslverr,
@@ -71,8 +72,11 @@ module dct_cfg
   localparam int CAL_ROWS = GRID * GRID / 4;
   localparam int JET_ROWS = CORE * 8;
   localparam logic [BCN_W-1:0] ORBIT_LEN_FLOOR = ORBIT_LEN_MIN;
-  localparam logic [PHI_OFFSET_W-1:0] PHI_OFFSET_LIMIT = PHI_OFFSET_W'(PHI_RING_ROWS);
+  localparam logic [APB_DATA_W-1:0] PHI_OFFSET_LIMIT = PHI_RING_ROWS;
   localparam logic [APB_ADDR_W-1:0] WIN_TABLE_END = WIN_JET_B + (WIN_JET_A - WIN_CAL_A);
+  localparam int LANE_MASK_W = 2 * APB_DATA_W;
+  localparam int PARAM_VALUE_W = JET_ET_W > TAU_FLOOR_W ? JET_ET_W : TAU_FLOOR_W;
+  localparam logic [LANE_MASK_W-1:0] LANE_BITS = {LANE_MASK_W{1'b1}} >> (LANE_MASK_W - LANES);
 
   // Register fields
   localparam int LINK_RESYNC_BIT = 0;
@@ -121,12 +125,10 @@ module dct_cfg
   dct_tbl_req_t req_q;
   logic req_from_walk_q;
 
-  localparam logic [63:0] LANE_BITS = 64'((65'd1 << LANES) - 65'd1);
-
-  logic [63:0] lane_mask_q;
+  logic [LANE_MASK_W-1:0] lane_mask_q;
   logic [BCN_W-1:0] orbit_len_q;
   logic [ORBIT_W-1:0] orbit_preset_q;
-  logic [31:0] commit_crc_q;
+  logic [CHECKSUM_W-1:0] commit_crc_q;
   logic [ORBIT_W-1:0] commit_orbit_q;
   dct_params_t [1:0] params_q;
   logic resync_q;
@@ -143,26 +145,29 @@ module dct_cfg
   logic swapped;
   dct_result_e result;
   logic result_valid;
-  logic [31:0] walk_crc;
+  logic [CHECKSUM_W-1:0] walk_crc;
+  logic [PARAM_INDEX_W-1:0] walk_param_index;
+  logic [APB_DATA_W-1:0] walk_param_word;
   logic walk_request;
   logic walk_granted;
   logic [1:0] configured;
 
   // Access decode
   logic access;
-  logic [31:0] strobe_mask;
-  logic [31:0] write_bits;
+  logic [APB_DATA_W-1:0] strobe_mask;
+  logic [APB_DATA_W-1:0] write_bits;
   target_e target;
   logic [APB_DATA_W-1:0] read_value;
-  logic [31:0] current_value;
-  logic [31:0] merged_value;
+  logic [APB_DATA_W-1:0] current_value;
+  logic [APB_DATA_W-1:0] merged_value;
   logic target_bank;
   logic bank_writable;
   logic shadow_locked;
   logic table_jet;
-  logic [7:0] table_row;
-  logic [2:0] table_word;
-  logic [3:0] param_index;
+  logic [WINDOW_ROW_W-1:0] table_row;
+  logic [WINDOW_WORD_W-1:0] table_word;
+  logic [PARAM_SLOT_W-1:0] param_slot;
+  logic [PARAM_INDEX_W-1:0] param_index;
   logic write_error;
   logic commit_ok;
   logic cancel_ok;
@@ -181,13 +186,15 @@ module dct_cfg
   logic cmd_commit;
   logic cmd_cancel;
   logic cmd_rollback;
+  logic table_written;
+  logic param_written;
   logic shadow_written;
 
   assign access = psel && penable && (apb_state_q == APB_IDLE) && !apb_ready_q &&
       mem_all_clear_done;
 
   always_comb begin
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+    for (int byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin
       strobe_mask[8*byte_index+:8] = {8{pstrb[byte_index]}};
     end
   end
@@ -201,31 +208,34 @@ module dct_cfg
     target = TARGET_NONE;
     target_bank = 1'b0;
     table_jet = 1'b0;
-    table_row = paddr[12:5];
-    table_word = paddr[4:2];
-    param_index = paddr[5:2];
-    if (paddr[1:0] == 2'b00) begin
+    table_row = paddr[WINDOW_ROW_LSB+:WINDOW_ROW_W];
+    table_word = paddr[WINDOW_WORD_LSB+:WINDOW_WORD_W];
+    param_slot = paddr[APB_BYTE_W+:PARAM_SLOT_W];
+    param_index = PARAM_INDEX_W'(param_slot);
+    if (paddr[APB_BYTE_W-1:0] == '0) begin
       if (paddr >= WIN_CAL_A) begin
         target_bank = (paddr >= WIN_CAL_B);
-        table_jet   = paddr[13];
-        if ((paddr < WIN_TABLE_END) && (table_word < 3'(APB_WORDS_PER_ROW))) begin
+        table_jet   = paddr[WINDOW_TABLE_BIT];
+        if ((paddr < WIN_TABLE_END) && (int'(table_word) < APB_WORDS_PER_ROW)) begin
           if (table_jet) begin
-            if ({1'b0, paddr[12:5]} < 9'(JET_ROWS)) begin
+            if (int'(table_row) < JET_ROWS) begin
               target = TARGET_TABLE;
             end
           end else begin
-            if (paddr[12:5] < 8'(CAL_ROWS)) begin
+            if (int'(table_row) < CAL_ROWS) begin
               target = TARGET_TABLE;
             end
           end
         end
-      end else if ((paddr[15:8] == REG_PARAM_A[15:8]) && (paddr[6:2] < 5'(PARAM_WORDS))) begin
+      end else if ((paddr[APB_ADDR_W-1:PARAM_PAGE_LSB] == REG_PARAM_A[APB_ADDR_W-1:PARAM_PAGE_LSB]) &&
+                   (int'(param_slot) < PARAM_WORDS)) begin
         target = TARGET_PARAM;
-        target_bank = paddr[7];
-        param_index = 4'(paddr[5:2]);
-      end else if (paddr[15:UNIT_WINDOW_ADDR_W] == REG_MON_BASE[15:UNIT_WINDOW_ADDR_W]) begin
+        target_bank = paddr[PARAM_BANK_BIT];
+      end else if (paddr[APB_ADDR_W-1:UNIT_WINDOW_ADDR_W] ==
+                   REG_MON_BASE[APB_ADDR_W-1:UNIT_WINDOW_ADDR_W]) begin
         target = TARGET_MON;
-      end else if (paddr[15:UNIT_WINDOW_ADDR_W] == REG_SPY_BASE[15:UNIT_WINDOW_ADDR_W]) begin
+      end else if (paddr[APB_ADDR_W-1:UNIT_WINDOW_ADDR_W] ==
+                   REG_SPY_BASE[APB_ADDR_W-1:UNIT_WINDOW_ADDR_W]) begin
         target = SPY_EN ? TARGET_SPY : TARGET_NONE;
       end else begin
         unique case (paddr)
@@ -248,38 +258,46 @@ module dct_cfg
   end
 
   // Parameter word view
-  function automatic logic [31:0] param_read(input dct_params_t params, input logic [3:0] index);
-    logic [31:0] value;
+  function automatic logic [APB_DATA_W-1:0] param_read(input dct_params_t params,
+                                                       input logic [PARAM_INDEX_W-1:0] index);
+    logic [APB_DATA_W-1:0] value;
     value = '0;
-    unique case (index)
-      4'd0: value[EPOCH_W-1:0] = params.epoch;
-      4'd1: value[LAYER_ET_W-1:0] = params.eg_seed_thr;
-      4'd2: value[RATIO_W-1:0] = params.eg_he_ratio;
-      4'd3: value[RATIO_W-1:0] = params.eg_iso_ratio;
-      4'd4: value[TOWER_ET_W-1:0] = params.jet_seed_thr;
-      4'd5: value[PU_FACTOR_W-1:0] = params.pu_factor;
-      4'd6: value[TOWER_ET_W-1:0] = params.sum_tower_thr;
-      4'd7: value[JET_ET_W-1:0] = params.ht_thr;
-      4'd8: value[PHI_OFFSET_W-1:0] = params.phi_offset;
+    unique case (int'(index))
+      PAR_EPOCH: value[EPOCH_W-1:0] = params.epoch;
+      PAR_EG_SEED_THR: value[LAYER_ET_W-1:0] = params.eg_seed_thr;
+      PAR_EG_HE_RATIO: value[RATIO_W-1:0] = params.eg_he_ratio;
+      PAR_EG_ISO_RATIO: value[RATIO_W-1:0] = params.eg_iso_ratio;
+      PAR_JET_SEED_THR: value[TOWER_ET_W-1:0] = params.jet_seed_thr;
+      PAR_PU_FACTOR: value[PU_FACTOR_W-1:0] = params.pu_factor;
+      PAR_SUM_TOWER_THR: value[TOWER_ET_W-1:0] = params.sum_tower_thr;
+      PAR_HT_THR: value[JET_ET_W-1:0] = params.ht_thr;
+      PAR_PHI_OFFSET: value[PHI_OFFSET_W-1:0] = params.phi_offset;
+      PAR_TAU_SEED_THR: value[TOWER_ET_W-1:0] = params.tau_seed_thr;
+      PAR_TAU_ISO_FLOOR: value[TAU_FLOOR_W-1:0] = params.tau_iso_floor;
+      PAR_TAU_ISO_RATIO: value[RATIO_W-1:0] = params.tau_iso_ratio;
       default: value = '0;
     endcase
     return value;
   endfunction
 
-  function automatic dct_params_t param_write(input dct_params_t params, input logic [3:0] index,
-                                              input logic [15:0] value);
+  function automatic dct_params_t param_write(input dct_params_t params,
+                                              input logic [PARAM_INDEX_W-1:0] index,
+                                              input logic [PARAM_VALUE_W-1:0] value);
     dct_params_t updated;
     updated = params;
-    unique case (index)
-      4'd0: updated.epoch = value[EPOCH_W-1:0];
-      4'd1: updated.eg_seed_thr = value[LAYER_ET_W-1:0];
-      4'd2: updated.eg_he_ratio = value[RATIO_W-1:0];
-      4'd3: updated.eg_iso_ratio = value[RATIO_W-1:0];
-      4'd4: updated.jet_seed_thr = value[TOWER_ET_W-1:0];
-      4'd5: updated.pu_factor = value[PU_FACTOR_W-1:0];
-      4'd6: updated.sum_tower_thr = value[TOWER_ET_W-1:0];
-      4'd7: updated.ht_thr = value[JET_ET_W-1:0];
-      4'd8: updated.phi_offset = value[PHI_OFFSET_W-1:0];
+    unique case (int'(index))
+      PAR_EPOCH: updated.epoch = value[EPOCH_W-1:0];
+      PAR_EG_SEED_THR: updated.eg_seed_thr = value[LAYER_ET_W-1:0];
+      PAR_EG_HE_RATIO: updated.eg_he_ratio = value[RATIO_W-1:0];
+      PAR_EG_ISO_RATIO: updated.eg_iso_ratio = value[RATIO_W-1:0];
+      PAR_JET_SEED_THR: updated.jet_seed_thr = value[TOWER_ET_W-1:0];
+      PAR_PU_FACTOR: updated.pu_factor = value[PU_FACTOR_W-1:0];
+      PAR_SUM_TOWER_THR: updated.sum_tower_thr = value[TOWER_ET_W-1:0];
+      PAR_HT_THR: updated.ht_thr = value[JET_ET_W-1:0];
+      PAR_PHI_OFFSET: updated.phi_offset = value[PHI_OFFSET_W-1:0];
+      PAR_TAU_SEED_THR: updated.tau_seed_thr = value[TOWER_ET_W-1:0];
+      PAR_TAU_ISO_FLOOR: updated.tau_iso_floor = value[TAU_FLOOR_W-1:0];
+      PAR_TAU_ISO_RATIO: updated.tau_iso_ratio = value[RATIO_W-1:0];
       default: updated = params;
     endcase
     return updated;
@@ -291,32 +309,35 @@ module dct_cfg
     unique case (paddr)
       REG_ID: read_value = ID_VALUE;
       REG_CAPS: begin
-        read_value[0] = EGM_EN;
-        read_value[1] = SPY_EN;
-        read_value[15:8] = 8'(LANES);
-        read_value[23:16] = 8'(CORE);
+        read_value[CAPS_EGM] = EGM_EN;
+        read_value[CAPS_SPY] = SPY_EN;
+        read_value[CAPS_TAU] = TAU_EN;
+        read_value[CAPS_LANES_LSB+:CAPS_FIELD_W] = CAPS_FIELD_W'(LANES);
+        read_value[CAPS_CORE_LSB+:CAPS_FIELD_W] = CAPS_FIELD_W'(CORE);
       end
-      REG_LINK_CTRL: read_value[1] = lnk_cfg_force_pending;
-      REG_LINK_STATUS: read_value[1:0] = {lnk_cfg_seeking, lnk_cfg_locked};
-      REG_LANE_MASK_LO: read_value = lane_mask_q[31:0];
-      REG_LANE_MASK_HI: read_value = lane_mask_q[63:32];
-      REG_LANE_ALIGNED_LO: read_value = 32'(64'(lnk_cfg_aligned));
-      REG_LANE_ALIGNED_HI: read_value = 32'(64'(lnk_cfg_aligned) >> 32);
+      REG_LINK_CTRL: read_value[LINK_FORCE_LOCK_BIT] = lnk_cfg_force_pending;
+      REG_LINK_STATUS: begin
+        read_value[LINK_STATUS_LOCKED]  = lnk_cfg_locked;
+        read_value[LINK_STATUS_SEEKING] = lnk_cfg_seeking;
+      end
+      REG_LANE_MASK_LO: read_value = lane_mask_q[APB_DATA_W-1:0];
+      REG_LANE_MASK_HI: read_value = lane_mask_q[LANE_MASK_W-1:APB_DATA_W];
+      REG_LANE_ALIGNED_LO: read_value = APB_DATA_W'(LANE_MASK_W'(lnk_cfg_aligned));
+      REG_LANE_ALIGNED_HI: read_value = APB_DATA_W'(LANE_MASK_W'(lnk_cfg_aligned) >> APB_DATA_W);
       REG_ORBIT_LEN: read_value[BCN_W-1:0] = orbit_len_q;
       REG_ORBIT_PRESET: read_value[ORBIT_W-1:0] = orbit_preset_q;
       REG_BCN: read_value[BCN_W-1:0] = lnk_all_timing.bcn;
       REG_ORBIT: read_value[ORBIT_W-1:0] = lnk_all_timing.orbit;
       REG_CFG_STATUS: begin
-        read_value[0] = active_bank;
-        read_value[1] = commit_pending;
-        read_value[2] = armed;
-        read_value[3] = rollback_pending;
-        read_value[4] = shadow_in_use;
-        read_value[5] = configured[active_bank];
-        read_value[6] = dirty;
-        read_value[7] = 1'b0;
-        read_value[11:8] = result;
-        read_value[23:16] = params_q[active_bank].epoch;
+        read_value[CFG_STATUS_ACTIVE] = active_bank;
+        read_value[CFG_STATUS_BUSY] = commit_pending;
+        read_value[CFG_STATUS_ARMED] = armed;
+        read_value[CFG_STATUS_ROLLBACK_PENDING] = rollback_pending;
+        read_value[CFG_STATUS_SHADOW_IN_USE] = shadow_in_use;
+        read_value[CFG_STATUS_CONFIGURED] = configured[active_bank];
+        read_value[CFG_STATUS_DIRTY] = dirty;
+        read_value[CFG_STATUS_RESULT_LSB+:$bits(dct_result_e)] = result;
+        read_value[CFG_STATUS_EPOCH_LSB+:EPOCH_W] = params_q[active_bank].epoch;
       end
       REG_COMMIT_CRC: read_value = commit_crc_q;
       REG_COMMIT_ORBIT: read_value[ORBIT_W-1:0] = commit_orbit_q;
@@ -331,12 +352,12 @@ module dct_cfg
   // Value a partial write leaves behind
   always_comb begin
     unique case (target)
-      TARGET_LANE_MASK_LO: current_value = lane_mask_q[31:0];
-      TARGET_LANE_MASK_HI: current_value = lane_mask_q[63:32];
-      TARGET_ORBIT_LEN: current_value = 32'(orbit_len_q);
-      TARGET_ORBIT_PRESET: current_value = 32'(orbit_preset_q);
+      TARGET_LANE_MASK_LO: current_value = lane_mask_q[APB_DATA_W-1:0];
+      TARGET_LANE_MASK_HI: current_value = lane_mask_q[LANE_MASK_W-1:APB_DATA_W];
+      TARGET_ORBIT_LEN: current_value = APB_DATA_W'(orbit_len_q);
+      TARGET_ORBIT_PRESET: current_value = APB_DATA_W'(orbit_preset_q);
       TARGET_COMMIT_CRC: current_value = commit_crc_q;
-      TARGET_COMMIT_ORBIT: current_value = 32'(commit_orbit_q);
+      TARGET_COMMIT_ORBIT: current_value = APB_DATA_W'(commit_orbit_q);
       TARGET_PARAM: current_value = param_read(params_q[target_bank], param_index);
       default: current_value = '0;
     endcase
@@ -358,8 +379,8 @@ module dct_cfg
   assign clear_ok = (clear_row != clear_bank) && (write_bits[CLEAR_BANK_BIT] != active_bank) &&
       !shadow_in_use && !shadow_locked &&
       (clear_bank || (write_bits[CLEAR_TABLE_BIT]
-                      ? (write_bits[CLEAR_ROW_W-1:0] < CLEAR_ROW_W'(JET_ROWS))
-                      : (write_bits[CLEAR_ROW_W-1:0] < CLEAR_ROW_W'(CAL_ROWS))));
+                      ? (int'(write_bits[CLEAR_ROW_W-1:0]) < JET_ROWS)
+                      : (int'(write_bits[CLEAR_ROW_W-1:0]) < CAL_ROWS)));
 
   always_comb begin
     write_error = 1'b0;
@@ -369,9 +390,7 @@ module dct_cfg
       TARGET_COMMIT_CRC, TARGET_COMMIT_ORBIT: write_error = commit_pending;
       TARGET_PARAM: begin
         write_error = !bank_writable ||
-            ((param_index == 4'(PAR_PHI_OFFSET)) &&
-             (merged_value[PHI_OFFSET_W-1:0] >= PHI_OFFSET_LIMIT)) ||
-            ((param_index == 4'(PAR_PHI_OFFSET)) && (merged_value[31:PHI_OFFSET_W] != '0));
+            ((param_index == PARAM_INDEX_W'(PAR_PHI_OFFSET)) && (merged_value >= PHI_OFFSET_LIMIT));
       end
       TARGET_CFG_CTRL: begin
         unique case (write_bits[CFG_COMMAND_W-1:0])
@@ -405,50 +424,61 @@ module dct_cfg
   assign walk_granted = port_free && walk_request && (apb_state_q == APB_IDLE) && !access;
 
   // APB transfer
+  logic apb_table_done;
+  logic apb_step;
+
+  assign apb_table_done = req_q.valid && !req_from_walk_q && mem_cfg_rsp.done;
+
+  always_comb begin
+    unique case (apb_state_q)
+      APB_IDLE: apb_step = access;
+      APB_TABLE: apb_step = apb_table_done;
+      APB_UNIT: apb_step = unit_rsp.done;
+      APB_RESPOND: apb_step = 1'b1;
+      default: apb_step = 1'b1;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_state_q <= APB_IDLE;
       apb_ready_q <= 1'b0;
       apb_error_q <= 1'b0;
       apb_rdata_q <= '0;
-    end else begin
+    end else if (apb_step) begin
       unique case (apb_state_q)
         APB_IDLE: begin
-          apb_ready_q <= 1'b0;
-          if (access) begin
-            if (table_request) begin
-              apb_state_q <= APB_TABLE;
-            end else if (unit_request) begin
-              apb_state_q <= APB_UNIT;
-            end else begin
-              apb_state_q <= APB_RESPOND;
-              apb_ready_q <= 1'b1;
-              apb_error_q <= pwrite ? write_error : (target == TARGET_NONE);
-              apb_rdata_q <= (pwrite || (target == TARGET_NONE)) ? '0 : read_value;
-            end
+          if (table_request) begin
+            apb_state_q <= APB_TABLE;
+          end else if (unit_request) begin
+            apb_state_q <= APB_UNIT;
+          end else begin
+            apb_state_q <= APB_RESPOND;
+            apb_ready_q <= 1'b1;
+            apb_error_q <= pwrite ? write_error : (target == TARGET_NONE);
+            apb_rdata_q <= (pwrite || (target == TARGET_NONE)) ? '0 : read_value;
           end
         end
         APB_TABLE: begin
-          if (req_q.valid && !req_from_walk_q && mem_cfg_rsp.done) begin
-            apb_state_q <= APB_RESPOND;
-            apb_ready_q <= 1'b1;
-            apb_error_q <= mem_cfg_rsp.error;
-            apb_rdata_q <= (pwrite || mem_cfg_rsp.error) ? '0 : mem_cfg_rsp.rdata;
-          end
+          apb_state_q <= APB_RESPOND;
+          apb_ready_q <= 1'b1;
+          apb_error_q <= mem_cfg_rsp.error;
+          apb_rdata_q <= (pwrite || mem_cfg_rsp.error) ? '0 : mem_cfg_rsp.rdata;
         end
         APB_UNIT: begin
-          if (unit_rsp.done) begin
-            apb_state_q <= APB_RESPOND;
-            apb_ready_q <= 1'b1;
-            apb_error_q <= unit_rsp.error;
-            apb_rdata_q <= (pwrite || unit_rsp.error) ? '0 : unit_rsp.rdata;
-          end
+          apb_state_q <= APB_RESPOND;
+          apb_ready_q <= 1'b1;
+          apb_error_q <= unit_rsp.error;
+          apb_rdata_q <= (pwrite || unit_rsp.error) ? '0 : unit_rsp.rdata;
         end
         APB_RESPOND: begin
           apb_state_q <= APB_IDLE;
           apb_ready_q <= 1'b0;
         end
-        default: apb_state_q <= APB_IDLE;
+        default: begin
+          apb_state_q <= APB_IDLE;
+          apb_ready_q <= 1'b0;
+        end
       endcase
     end
   end
@@ -499,7 +529,7 @@ module dct_cfg
       apb_table_req.op = clear_bank ? TBL_OP_BANK_CLEAR : TBL_OP_ROW_CLEAR;
       apb_table_req.table_jet = write_bits[CLEAR_TABLE_BIT];
       apb_table_req.bank = write_bits[CLEAR_BANK_BIT];
-      apb_table_req.row = write_bits[7:0];
+      apb_table_req.row = write_bits[WINDOW_ROW_W-1:0];
     end else begin
       apb_table_req.op = pwrite ? TBL_OP_WRITE : TBL_OP_READ;
       apb_table_req.table_jet = table_jet;
@@ -558,8 +588,12 @@ module dct_cfg
       commit_orbit_q <= '0;
     end else if (access && pwrite && !write_error) begin
       unique case (target)
-        TARGET_LANE_MASK_LO: lane_mask_q[31:0] <= merged_value & LANE_BITS[31:0];
-        TARGET_LANE_MASK_HI: lane_mask_q[63:32] <= merged_value & LANE_BITS[63:32];
+        TARGET_LANE_MASK_LO: begin
+          lane_mask_q[APB_DATA_W-1:0] <= merged_value & LANE_BITS[APB_DATA_W-1:0];
+        end
+        TARGET_LANE_MASK_HI: begin
+          lane_mask_q[LANE_MASK_W-1:APB_DATA_W] <= merged_value & LANE_BITS[LANE_MASK_W-1:APB_DATA_W];
+        end
         TARGET_ORBIT_LEN: orbit_len_q <= merged_value[BCN_W-1:0];
         TARGET_ORBIT_PRESET: orbit_preset_q <= merged_value[ORBIT_W-1:0];
         TARGET_COMMIT_CRC: commit_crc_q <= merged_value;
@@ -574,8 +608,9 @@ module dct_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       params_q <= {PARAMS_RESET, PARAMS_RESET};
-    end else if (access && pwrite && !write_error && (target == TARGET_PARAM)) begin
-      params_q[target_bank] <= param_write(params_q[target_bank], param_index, merged_value[15:0]);
+    end else if (param_written) begin
+      params_q[target_bank] <=
+          param_write(params_q[target_bank], param_index, merged_value[PARAM_VALUE_W-1:0]);
     end
   end
 
@@ -597,12 +632,16 @@ module dct_cfg
   // An APB read that found an uncorrectable row in the shadow
   logic shadow_read_ue;
 
-  assign shadow_read_ue = req_q.valid && !req_from_walk_q && mem_cfg_rsp.done &&
-      mem_cfg_rsp.error && (req_q.op == TBL_OP_READ) && (req_q.bank != active_bank);
+  assign shadow_read_ue = apb_table_done && mem_cfg_rsp.error && (req_q.op == TBL_OP_READ) &&
+      (req_q.bank != active_bank);
 
-  // A shadow write, row clear or bank clear that went through
-  assign shadow_written = req_q.valid && !req_from_walk_q && mem_cfg_rsp.done &&
-      !mem_cfg_rsp.error && (req_q.op != TBL_OP_READ);
+  // A shadow write, row clear, bank clear or parameter write that went through
+  assign table_written = apb_table_done && !mem_cfg_rsp.error && (req_q.op != TBL_OP_READ);
+  assign param_written = access && pwrite && !write_error && (target == TARGET_PARAM);
+  assign shadow_written = table_written || param_written;
+
+  // Walk view of the shadow parameter block
+  assign walk_param_word = param_read(params_q[~active_bank], walk_param_index);
 
   dct_cfg_swap u_swap (
       .clk(clk),
@@ -614,11 +653,11 @@ module dct_cfg
       .apb_swap_commit(cmd_commit),
       .apb_swap_cancel(cmd_cancel),
       .apb_swap_rollback(cmd_rollback),
-      .apb_swap_shadow_written(shadow_written || (access && pwrite && !write_error &&
-                                                  (target == TARGET_PARAM))),
+      .apb_swap_shadow_written(shadow_written),
       .apb_swap_commit_crc(commit_crc_q),
       .apb_swap_commit_orbit(commit_orbit_q),
-      .apb_swap_params(params_q),
+      .swap_apb_param_index(walk_param_index),
+      .apb_swap_param_word(walk_param_word),
       .swap_apb_walk_request(walk_request),
       .apb_swap_walk_granted(walk_granted),
       .mem_cfg_walk(mem_cfg_walk),

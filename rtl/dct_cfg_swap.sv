@@ -25,9 +25,12 @@ module dct_cfg_swap
     input logic apb_swap_cancel,
     input logic apb_swap_rollback,
     input logic apb_swap_shadow_written,
-    input logic [31:0] apb_swap_commit_crc,
+    input logic [CHECKSUM_W-1:0] apb_swap_commit_crc,
     input logic [ORBIT_W-1:0] apb_swap_commit_orbit,
-    input dct_params_t [1:0] apb_swap_params,
+
+    // Shadow parameter block, one register word at a time
+    output logic [PARAM_INDEX_W-1:0] swap_apb_param_index,
+    input logic [APB_DATA_W-1:0] apb_swap_param_word,
 
     // Walk through the shared table request port
     output logic swap_apb_walk_request,
@@ -50,7 +53,7 @@ module dct_cfg_swap
     output logic swap_apb_swapped,
     output dct_result_e swap_apb_result,
     output logic swap_apb_result_valid,
-    output logic [31:0] swap_apb_walk_crc
+    output logic [CHECKSUM_W-1:0] swap_apb_walk_crc
 );
 
   typedef enum logic [2:0] {
@@ -73,10 +76,10 @@ module dct_cfg_swap
   logic dirty_q;
   logic swapped_q;
   dct_result_e result_q;
-  logic [31:0] crc_q;
+  logic [CHECKSUM_W-1:0] crc_q;
   logic walk_ue_q;
-  logic [3:0] param_index_q;
-  logic [31:0] walk_crc_q;
+  logic [PARAM_INDEX_W-1:0] param_index_q;
+  logic [CHECKSUM_W-1:0] walk_crc_q;
   logic walk_issued_q;
   logic walk_scrub_ue_q;
 
@@ -95,15 +98,12 @@ module dct_cfg_swap
   logic walking;
   logic commit_abort;
   logic rollback_abort;
-  logic [31:0] param_word;
-  logic [31:0] crc_next;
-  logic [31:0] crc_final;
+  logic [CHECKSUM_W-1:0] crc_next;
+  logic [CHECKSUM_W-1:0] crc_final;
   logic [ORBIT_W-1:0] orbit_ahead;
   logic target_ahead;
-  dct_params_t shadow_params;
 
   assign shadow_bank = ~active_bank_q;
-  assign shadow_params = apb_swap_params[shadow_bank];
 
   // Swap point. The state after this cycle decides, because a commit that arms or a
   // rollback accepted in the issuing phase 8 still swaps at the following phase 0.
@@ -158,24 +158,9 @@ module dct_cfg_swap
   assign rollback_abort = rollback_pending_q && !rollback_flip &&
       (!lnk_cfg_locked || apb_swap_cancel);
 
-  // Parameter words in register order
-  always_comb begin
-    param_word = '0;
-    unique case (param_index_q)
-      4'd0: param_word[EPOCH_W-1:0] = shadow_params.epoch;
-      4'd1: param_word[LAYER_ET_W-1:0] = shadow_params.eg_seed_thr;
-      4'd2: param_word[RATIO_W-1:0] = shadow_params.eg_he_ratio;
-      4'd3: param_word[RATIO_W-1:0] = shadow_params.eg_iso_ratio;
-      4'd4: param_word[TOWER_ET_W-1:0] = shadow_params.jet_seed_thr;
-      4'd5: param_word[PU_FACTOR_W-1:0] = shadow_params.pu_factor;
-      4'd6: param_word[TOWER_ET_W-1:0] = shadow_params.sum_tower_thr;
-      4'd7: param_word[JET_ET_W-1:0] = shadow_params.ht_thr;
-      4'd8: param_word[PHI_OFFSET_W-1:0] = shadow_params.phi_offset;
-      default: param_word = '0;
-    endcase
-  end
-
-  assign crc_next = dct_crc_pkg::crc32_word(crc_q, param_word);
+  // Parameter words in register order, read as APB reads them
+  assign swap_apb_param_index = param_index_q;
+  assign crc_next = dct_crc_pkg::crc32_word(crc_q, apb_swap_param_word);
   assign crc_final = crc_q ^ dct_crc_pkg::CRC32_XOROUT;
   assign orbit_ahead = apb_swap_commit_orbit - lnk_all_timing.orbit;
   assign target_ahead = (orbit_ahead != '0) && (orbit_ahead <= FUTURE_LIMIT);
@@ -183,67 +168,96 @@ module dct_cfg_swap
   assign swap_apb_walk_request = (commit_state_q == COMMIT_WALK) && !walk_issued_q;
 
   // Commit sequence
+  commit_state_e commit_state_next;
+  logic commit_step;
+  logic walk_start;
+  logic walk_finished;
+  logic params_last;
+
+  assign walk_start = (commit_state_q == COMMIT_DRAIN_WAIT) && (drain_count_q == '0);
+  assign walk_finished = walking && walk_issued_q && mem_cfg_walk.done;
+  assign params_last = (commit_state_q == COMMIT_PARAMS) &&
+      (param_index_q == PARAM_INDEX_W'(PARAM_WORDS - 1));
+  assign commit_step = apb_swap_commit || walk_start || walk_finished || params_last ||
+      (commit_state_q == COMMIT_CHECK) || commit_abort || commit_flip;
+
+  always_comb begin
+    commit_state_next = commit_state_q;
+    unique case (commit_state_q)
+      COMMIT_IDLE: begin
+        if (apb_swap_commit) begin
+          commit_state_next = COMMIT_DRAIN_WAIT;
+        end
+      end
+      COMMIT_DRAIN_WAIT: begin
+        if (walk_start) begin
+          commit_state_next = COMMIT_WALK;
+        end
+      end
+      COMMIT_WALK: begin
+        if (walk_finished) begin
+          commit_state_next = COMMIT_PARAMS;
+        end
+      end
+      COMMIT_PARAMS: begin
+        if (params_last) begin
+          commit_state_next = COMMIT_CHECK;
+        end
+      end
+      COMMIT_CHECK: begin
+        commit_state_next = check_pass ? COMMIT_ARMED : COMMIT_IDLE;
+      end
+      COMMIT_ARMED: begin
+        commit_state_next = COMMIT_ARMED;
+      end
+      default: commit_state_next = COMMIT_IDLE;
+    endcase
+    if (commit_abort || commit_flip) begin
+      commit_state_next = COMMIT_IDLE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_state_q <= COMMIT_IDLE;
+    end else if (commit_step) begin
+      commit_state_q <= commit_state_next;
+    end
+  end
+
+  // Walk grant and uncorrectable rows seen while the walk runs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_issued_q <= 1'b0;
+    end else if (apb_swap_walk_granted || walk_start || commit_abort || commit_flip) begin
+      walk_issued_q <= apb_swap_walk_granted && !commit_abort;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_scrub_ue_q <= 1'b0;
+    end else if ((walking && shadow_ue) || walk_start || commit_abort || commit_flip) begin
+      walk_scrub_ue_q <= walking && shadow_ue && !commit_abort;
+    end
+  end
+
+  // CRC over the walked rows, then the parameter block
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       crc_q <= dct_crc_pkg::CRC32_INIT;
       walk_ue_q <= 1'b0;
       param_index_q <= '0;
-      walk_issued_q <= 1'b0;
-      walk_scrub_ue_q <= 1'b0;
-    end else if (commit_abort || commit_flip) begin
-      commit_state_q  <= COMMIT_IDLE;
-      walk_issued_q   <= 1'b0;
-      walk_scrub_ue_q <= 1'b0;
-    end else begin
-      unique case (commit_state_q)
-        COMMIT_IDLE: begin
-          if (apb_swap_commit) begin
-            commit_state_q <= COMMIT_DRAIN_WAIT;
-          end
-        end
-        COMMIT_DRAIN_WAIT: begin
-          if (drain_count_q == '0) begin
-            commit_state_q <= COMMIT_WALK;
-            crc_q <= dct_crc_pkg::CRC32_INIT;
-            walk_ue_q <= 1'b0;
-            param_index_q <= '0;
-            walk_issued_q <= 1'b0;
-            walk_scrub_ue_q <= 1'b0;
-          end
-        end
-        COMMIT_WALK: begin
-          if (apb_swap_walk_granted) begin
-            walk_issued_q <= 1'b1;
-          end
-          if (shadow_ue) begin
-            walk_scrub_ue_q <= 1'b1;
-          end
-          if (walk_issued_q && mem_cfg_walk.done) begin
-            commit_state_q <= COMMIT_PARAMS;
-            crc_q <= mem_cfg_walk.crc;
-            walk_ue_q <= mem_cfg_walk.ue || walk_scrub_ue_q || shadow_ue;
-          end
-        end
-        COMMIT_PARAMS: begin
-          crc_q <= crc_next;
-          param_index_q <= param_index_q + 4'd1;
-          if (param_index_q == 4'(PARAM_WORDS - 1)) begin
-            commit_state_q <= COMMIT_CHECK;
-          end
-        end
-        COMMIT_CHECK: begin
-          if (check_pass) begin
-            commit_state_q <= COMMIT_ARMED;
-          end else begin
-            commit_state_q <= COMMIT_IDLE;
-          end
-        end
-        COMMIT_ARMED: begin
-          commit_state_q <= COMMIT_ARMED;
-        end
-        default: commit_state_q <= COMMIT_IDLE;
-      endcase
+    end else if (walk_start) begin
+      crc_q <= dct_crc_pkg::CRC32_INIT;
+      walk_ue_q <= 1'b0;
+      param_index_q <= '0;
+    end else if (walk_finished) begin
+      crc_q <= mem_cfg_walk.crc;
+      walk_ue_q <= mem_cfg_walk.ue || walk_scrub_ue_q || shadow_ue;
+    end else if (commit_state_q == COMMIT_PARAMS) begin
+      crc_q <= crc_next;
+      param_index_q <= param_index_q + 1'b1;
     end
   end
 
