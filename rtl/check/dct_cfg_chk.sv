@@ -16,7 +16,15 @@ module dct_cfg_chk
     input logic active_bank,
     input logic shadow_in_use,
     input logic cfg_cal_bank,
-    input logic mem_all_clear_done
+    input logic mem_all_clear_done,
+    input logic lnk_cfg_locked,
+    input logic pwrite,
+    input logic table_request,
+    input logic param_written,
+    input logic shadow_locked,
+    input logic cmd_rollback,
+    input logic commit_pending,
+    input logic rollback_pending
 );
 
   // APB response only in an access phase, one cycle long
@@ -54,7 +62,19 @@ module dct_cfg_chk
       (cfg_mem_req.valid && (cfg_mem_req.op != TBL_OP_READ)) |->
       ((cfg_mem_req.bank != active_bank) && !shadow_in_use));
 
-  // The pointer moves only at phase 0 of a BC0 crossing
+  // Shadow writes are judged in their access cycle, so the last drain phase 0
+  // refuses them and the cycle after it takes them
+  a_shadow_write_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (param_written || (table_request && pwrite)) |-> (!shadow_in_use && !shadow_locked));
+
+  // ROLLBACK only while locked and with nothing pending
+  a_rollback_accepted_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_rollback |-> (lnk_cfg_locked && !commit_pending && !rollback_pending));
+
+  // The pointer moves only at phase 0 of a processed BC0 crossing, so never at
+  // crossings 0 and 1 of the lock orbit
   a_pointer_at_bc0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cfg_cal_bank != active_bank) |->
@@ -112,5 +132,13 @@ bind dct_cfg dct_cfg_chk #(
     .active_bank(active_bank),
     .shadow_in_use(shadow_in_use),
     .cfg_cal_bank(cfg_cal_bank),
-    .mem_all_clear_done(mem_all_clear_done)
+    .mem_all_clear_done(mem_all_clear_done),
+    .lnk_cfg_locked(lnk_cfg_locked),
+    .pwrite(pwrite),
+    .table_request(table_request),
+    .param_written(param_written),
+    .shadow_locked(shadow_locked),
+    .cmd_rollback(cmd_rollback),
+    .commit_pending(commit_pending),
+    .rollback_pending(rollback_pending)
 );

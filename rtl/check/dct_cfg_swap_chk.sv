@@ -3,21 +3,22 @@
 module dct_cfg_swap_chk
   import dct_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input dct_timing_t               lnk_all_timing,
-    input logic                      lnk_cfg_issue_bc0,
-    input logic        [       31:0] apb_swap_commit_crc,
-    input logic        [ORBIT_W-1:0] apb_swap_commit_orbit,
-    input logic                      swap_apb_walk_request,
-    input logic                      apb_swap_walk_granted,
-    input dct_walk_rsp_t             mem_cfg_walk,
-    input logic                      swap_all_active_bank,
-    input logic                      swap_cal_bank,
-    input logic                      swap_apb_shadow_in_use,
-    input logic                      swap_apb_armed,
-    input logic                      swap_apb_rollback_pending,
-    input logic        [       31:0] swap_apb_walk_crc
+    input logic                           clk,
+    input logic                           rst_n,
+    input dct_timing_t                    lnk_all_timing,
+    input logic                           lnk_cfg_issue_bc0,
+    input logic                           apb_swap_rollback,
+    input logic          [CHECKSUM_W-1:0] apb_swap_commit_crc,
+    input logic          [   ORBIT_W-1:0] apb_swap_commit_orbit,
+    input logic                           swap_apb_walk_request,
+    input logic                           apb_swap_walk_granted,
+    input dct_walk_rsp_t                  mem_cfg_walk,
+    input logic                           swap_all_active_bank,
+    input logic                           swap_cal_bank,
+    input logic                           swap_apb_shadow_in_use,
+    input logic                           swap_apb_armed,
+    input logic                           swap_apb_rollback_pending,
+    input logic          [CHECKSUM_W-1:0] swap_apb_walk_crc
 );
 
   localparam int COUNT_W = $clog2(DRAIN_XINGS + 1);
@@ -67,40 +68,65 @@ module dct_cfg_swap_chk
 
   // Pointer moves exactly at an armed BC0
   a_pointer_only_at_armed_bc0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(swap_all_active_bank) |-> $past(flip));
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      swap_all_active_bank
+  ) |-> $past(
+      flip
+  ));
 
   a_armed_bc0_moves_pointer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flip |=> $changed(swap_all_active_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) flip |=> $changed(swap_all_active_bank));
 
   // The flip comes from a register set in the phase 8 that issued the crossing
   a_flip_decided_at_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flip |-> $past(lnk_cfg_issue_bc0));
+  assert property (@(posedge clk) disable iff (!rst_n) flip |-> $past(lnk_cfg_issue_bc0));
 
   // Calibration takes the new bank from the swap crossing on
   a_cal_bank_follows_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
       swap_cal_bank == (swap_all_active_bank ^ flip));
 
-  // Old bank in use for DRAIN_XINGS phase 0s after the swap
+  // A ROLLBACK taken in the phase 8 that issues a BC0 crossing swaps at its phase 0,
+  // and one taken later waits for the next BC0 crossing
+  a_rollback_in_issuing_phase8 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_swap_rollback && lnk_cfg_issue_bc0) |=> (swap_cal_bank != swap_all_active_bank));
+
+  a_rollback_after_issue_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (apb_swap_rollback && !lnk_cfg_issue_bc0) |=>
+      (swap_apb_rollback_pending && (swap_cal_bank == swap_all_active_bank)));
+
+  // A bank never becomes active again while it still drains
+  a_no_swap_during_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (swap_cal_bank != swap_all_active_bank) |-> !swap_apb_shadow_in_use);
+
+  // Old bank in use for DRAIN_XINGS phase 0s after the swap. Every phase 0 counts,
+  // whether or not the block is locked.
   a_drain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       swap_apb_shadow_in_use == (flipped_q && (phase0_count_q != COUNT_W'(DRAIN_XINGS))));
 
   // Arming needs a clean walk, a matching CRC and a target ahead
   a_arm_clean_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(swap_apb_armed) |-> !walk_ue_q);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(swap_apb_armed) |-> !walk_ue_q);
 
   a_arm_crc_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(swap_apb_armed) |-> (swap_apb_walk_crc == $past(apb_swap_commit_crc)));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      swap_apb_armed
+  ) |-> (swap_apb_walk_crc == $past(
+      apb_swap_commit_crc
+  )));
 
   a_arm_target_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(swap_apb_armed) |-> ($past(orbit_ahead) != '0) && ($past(orbit_ahead) <= FUTURE_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      swap_apb_armed
+  ) |-> ($past(
+      orbit_ahead
+  ) != '0) && ($past(
+      orbit_ahead
+  ) <= FUTURE_LIMIT));
 
 endmodule
 
@@ -109,6 +135,7 @@ bind dct_cfg_swap dct_cfg_swap_chk u_dct_cfg_swap_chk (
     .rst_n(rst_n),
     .lnk_all_timing(lnk_all_timing),
     .lnk_cfg_issue_bc0(lnk_cfg_issue_bc0),
+    .apb_swap_rollback(apb_swap_rollback),
     .apb_swap_commit_crc(apb_swap_commit_crc),
     .apb_swap_commit_orbit(apb_swap_commit_orbit),
     .swap_apb_walk_request(swap_apb_walk_request),

@@ -7,16 +7,16 @@ module dct_cfg_swap_fv
     input logic                           rst_n,
     input logic                           fv_phase_hold,
     input logic                           fv_issue,
-    input logic        [       BCN_W-1:0] fv_issue_bcn,
-    input logic        [     ORBIT_W-1:0] fv_issue_orbit,
+    input logic          [     BCN_W-1:0] fv_issue_bcn,
+    input logic          [   ORBIT_W-1:0] fv_issue_orbit,
     input logic                           lnk_cfg_locked,
     input logic                           apb_swap_commit,
     input logic                           apb_swap_cancel,
     input logic                           apb_swap_rollback,
     input logic                           apb_swap_shadow_written,
-    input logic        [            31:0] apb_swap_commit_crc,
-    input logic        [     ORBIT_W-1:0] apb_swap_commit_orbit,
-    input dct_params_t [             1:0] apb_swap_params,
+    input logic          [CHECKSUM_W-1:0] apb_swap_commit_crc,
+    input logic          [   ORBIT_W-1:0] apb_swap_commit_orbit,
+    input logic          [APB_DATA_W-1:0] apb_swap_param_word,
     input logic                           apb_swap_walk_granted,
     input dct_walk_rsp_t                  mem_cfg_walk,
     input logic                           mem_cfg_scrub_ue,
@@ -32,24 +32,25 @@ module dct_cfg_swap_fv
   localparam int CAL_LATENCY = MEM_RD_LATENCY + 2;
   localparam logic [ORBIT_W-1:0] FUTURE_LIMIT = ORBIT_W'((1 << (ORBIT_W - 1)) - 1);
 
-  logic             swap_apb_walk_request;
-  logic             swap_all_active_bank;
-  logic             swap_cal_bank;
-  logic [      1:0] swap_out_configured;
-  logic             swap_apb_shadow_in_use;
-  logic             swap_apb_commit_pending;
-  logic             swap_apb_armed;
-  logic             swap_apb_rollback_pending;
-  logic             swap_apb_flip;
-  logic             swap_apb_dirty;
-  logic             swap_apb_swapped;
-  dct_result_e      swap_apb_result;
-  logic             swap_apb_result_valid;
-  logic [     31:0] swap_apb_walk_crc;
-  dct_timing_t      lnk_all_timing;
-  logic             lnk_cfg_issue_bc0;
-  logic [ORBIT_W-1:0] lnk_cfg_issue_orbit;
-  logic               fv_issue_now;
+  logic                            swap_apb_walk_request;
+  logic                            swap_all_active_bank;
+  logic                            swap_cal_bank;
+  logic        [              1:0] swap_out_configured;
+  logic                            swap_apb_shadow_in_use;
+  logic                            swap_apb_commit_pending;
+  logic                            swap_apb_armed;
+  logic                            swap_apb_rollback_pending;
+  logic                            swap_apb_flip;
+  logic                            swap_apb_dirty;
+  logic                            swap_apb_swapped;
+  dct_result_e                     swap_apb_result;
+  logic                            swap_apb_result_valid;
+  logic        [   CHECKSUM_W-1:0] swap_apb_walk_crc;
+  logic        [PARAM_INDEX_W-1:0] swap_apb_param_index;
+  dct_timing_t                     lnk_all_timing;
+  logic                            lnk_cfg_issue_bc0;
+  logic        [      ORBIT_W-1:0] lnk_cfg_issue_orbit;
+  logic                            fv_issue_now;
 
   dct_cfg_swap u_swap (
       .clk                      (clk),
@@ -64,7 +65,8 @@ module dct_cfg_swap_fv
       .apb_swap_shadow_written  (apb_swap_shadow_written),
       .apb_swap_commit_crc      (apb_swap_commit_crc),
       .apb_swap_commit_orbit    (apb_swap_commit_orbit),
-      .apb_swap_params          (apb_swap_params),
+      .swap_apb_param_index     (swap_apb_param_index),
+      .apb_swap_param_word      (apb_swap_param_word),
       .swap_apb_walk_request    (swap_apb_walk_request),
       .apb_swap_walk_granted    (apb_swap_walk_granted),
       .mem_cfg_walk             (mem_cfg_walk),
@@ -78,7 +80,7 @@ module dct_cfg_swap_fv
       .swap_apb_commit_pending  (swap_apb_commit_pending),
       .swap_apb_armed           (swap_apb_armed),
       .swap_apb_rollback_pending(swap_apb_rollback_pending),
-      .swap_apb_flip(swap_apb_flip),
+      .swap_apb_flip            (swap_apb_flip),
       .swap_apb_dirty           (swap_apb_dirty),
       .swap_apb_swapped         (swap_apb_swapped),
       .swap_apb_result          (swap_apb_result),
@@ -87,12 +89,12 @@ module dct_cfg_swap_fv
   );
 
   // Calibration with the datapath abstracted away
-  dct_xing_t                     lnk_cal_xing;
-  dct_tbl_rd_t                   cal_mem_rd;
-  dct_tower_t  [CAL_TPC-1:0]     cal_all_row;
-  logic                          cal_all_row_valid;
-  logic        [        2:0]     cal_all_row_index;
-  dct_xing_t                     cal_all_xing;
+  dct_xing_t                 lnk_cal_xing;
+  dct_tbl_rd_t               cal_mem_rd;
+  dct_tower_t  [CAL_TPC-1:0] cal_all_row;
+  logic                      cal_all_row_valid;
+  logic        [        2:0] cal_all_row_index;
+  dct_xing_t                 cal_all_xing;
 
   always_comb begin
     lnk_cal_xing       = '0;
@@ -168,9 +170,9 @@ module dct_cfg_swap_fv
   assign lnk_cfg_issue_orbit    = fv_issue_orbit;
 
   // COMMIT_CRC and COMMIT_ORBIT refuse writes while a commit is pending
-  logic               fv_pending_q;
-  logic [ORBIT_W-1:0] fv_commit_orbit_hold_q;
-  logic [       31:0] fv_commit_crc_hold_q;
+  logic                  fv_pending_q;
+  logic [   ORBIT_W-1:0] fv_commit_orbit_hold_q;
+  logic [CHECKSUM_W-1:0] fv_commit_crc_hold_q;
 
   always_ff @(posedge clk) begin
     fv_pending_q           <= swap_apb_commit_pending;
@@ -223,18 +225,17 @@ module dct_cfg_swap_fv
 
   assign fv_phase0_bc0 = lnk_all_timing.running && (lnk_all_timing.phase == '0) &&
       (lnk_all_timing.bcn == '0);
-  assign fv_flip = fv_phase0_bc0 && ((swap_apb_armed && fv_target_q) ||
-      swap_apb_rollback_pending);
+  assign fv_flip = fv_phase0_bc0 && ((swap_apb_armed && fv_target_q) || swap_apb_rollback_pending);
 
   // History of the previous cycle, valid once a cycle out of reset has passed
-  logic                 fv_history_q;
-  logic                 fv_flip_q;
-  logic                 fv_active_bank_q;
-  logic                 fv_armed_q;
-  logic [         31:0] fv_commit_crc_q;
-  logic [  ORBIT_W-1:0] fv_orbit_ahead_q;
-  logic                 fv_flipped_q;
-  logic [  COUNT_W-1:0] fv_phase0_count_q;
+  logic                  fv_history_q;
+  logic                  fv_flip_q;
+  logic                  fv_active_bank_q;
+  logic                  fv_armed_q;
+  logic [CHECKSUM_W-1:0] fv_commit_crc_q;
+  logic [   ORBIT_W-1:0] fv_orbit_ahead_q;
+  logic                  fv_flipped_q;
+  logic [   COUNT_W-1:0] fv_phase0_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,11 +299,37 @@ module dct_cfg_swap_fv
     end
   end
 
+  // A ROLLBACK taken in the phase 8 that issues a BC0 crossing swaps at its phase 0,
+  // and one taken in any other cycle waits for a later BC0 crossing
+  logic fv_rollback_taken;
+  logic fv_rollback_taken_q;
+  logic fv_rollback_at_issue_q;
+
+  assign fv_rollback_taken = apb_swap_rollback && lnk_cfg_locked && !apb_swap_cancel &&
+      !swap_apb_rollback_pending && !swap_apb_commit_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_rollback_taken_q    <= 1'b0;
+      fv_rollback_at_issue_q <= 1'b0;
+    end else begin
+      fv_rollback_taken_q    <= fv_rollback_taken;
+      fv_rollback_at_issue_q <= lnk_cfg_issue_bc0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && fv_rollback_taken_q) begin
+      assert (swap_apb_rollback_pending);
+      assert ((swap_cal_bank != swap_all_active_bank) == fv_rollback_at_issue_q);
+    end
+  end
+
   // Bank of each CAL read and of the tag that the row groups carry downstream
-  logic                          fv_read0_q;
-  logic                          fv_read_bank_q;
-  logic [CAL_LATENCY-1:0]        fv_read_pipe_q;
-  logic [CAL_LATENCY-1:0]        fv_read_bank_pipe_q;
+  logic                   fv_read0_q;
+  logic                   fv_read_bank_q;
+  logic [CAL_LATENCY-1:0] fv_read_pipe_q;
+  logic [CAL_LATENCY-1:0] fv_read_bank_pipe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
