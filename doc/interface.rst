@@ -1379,10 +1379,12 @@ access cycle Q returns.
      - ``a + 3``
 
 A read of CFG_STATUS or WALK_CRC with access cycle t returns the state of
-cycle t. When Q is itself the phase 8 that issues the BC0 crossing of orbit
-T, the commit arms and swaps at the following phase 0, and ARMED reads 1
-only in that phase 0. After a walk that met an uncorrectable row, the value of
-WALK_CRC is not specified.
+cycle t. Q is two crossings after ``I_L``, so it falls in the same phase as
+``I_L`` and never in a phase 8. A commit whose Q comes before the phase 8 that
+issues the BC0 crossing of orbit T arms and swaps at that crossing, and one
+whose Q is in a phase of that crossing or later sees ``O = T`` and fails with
+PAST. After a walk that met an uncorrectable row, the value of WALK_CRC is not
+specified.
 
 An uncorrectable shadow row found by a scrub read issued in the phase 8 cycle
 X reaches the commit in cycle ``u = X + 4``, and one found by an APB table
