@@ -62,8 +62,8 @@ module dct_cfg_chk
       (cfg_mem_req.valid && (cfg_mem_req.op != TBL_OP_READ)) |->
       ((cfg_mem_req.bank != active_bank) && !shadow_in_use));
 
-  // Shadow writes are judged in their access cycle, so the last drain phase 0
-  // refuses them and the cycle after it takes them
+  // Shadow writes are judged in their access cycle, so none is taken up to and
+  // including the last drain phase 0 or while the shadow is locked
   a_shadow_write_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       (param_written || (table_request && pwrite)) |-> (!shadow_in_use && !shadow_locked));
