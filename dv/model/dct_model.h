@@ -81,6 +81,9 @@ struct Params {
   uint32_t sum_tower_thr = 1;
   uint32_t ht_thr = 16;
   uint32_t phi_offset = 0;
+  uint32_t tau_seed_thr = 8;
+  uint32_t tau_iso_floor = 8;
+  uint32_t tau_iso_ratio = 0x20;
   uint32_t word(int index) const;
   void set_word(int index, uint32_t value);
 };
@@ -100,6 +103,19 @@ struct EgCandidate {
 struct Jet {
   bool valid = false;
   uint32_t et = 0, eta = 0, phi = 0;
+};
+
+struct Tau {
+  bool valid = false;
+  uint32_t et = 0, eta = 0, phi = 0;
+  bool iso = false, side = false;
+};
+
+// Sums of one tau seed, in core coordinates
+struct TauWindow {
+  uint32_t eta = 0, phi = 0;
+  uint32_t c3 = 0, north = 0, south = 0, cluster = 0, window = 0, isolation = 0;
+  bool side = false, iso = false;
 };
 
 struct Sums {
@@ -126,7 +142,7 @@ struct Crossing {
 
 class DctModel {
  public:
-  DctModel(int core = 16, bool egm_en = true, bool spy_en = false);
+  DctModel(int core = 16, bool egm_en = true, bool spy_en = false, bool tau_en = true);
 
   // Harness calls, in this order within one clock edge: cycle(), then any
   // APB completion of that edge, then flip() and repair().
@@ -198,6 +214,7 @@ class DctModel {
   // Spy. An access to the spy window is handed over in its cycle A + 1, before
   // cycle(), and its response is then returned by apb_read or apb_write.
   bool spy_built() const { return spy_en_; }
+  bool tau_built() const { return tau_en_; }
   void spy_request(uint16_t addr, bool write, uint32_t data, uint8_t strb);
   const SpyState& spy() const { return spy_.front(); }
   int present_tap(int lane) const { return present_tap_[lane]; }
@@ -234,6 +251,11 @@ class DctModel {
   static int16_t ring_sin(int row);
   std::vector<Tower> calibrate(const Crossing& crossing, int bank, bool& mem_ue) const;
   std::vector<EgCandidate> find_egamma(const std::vector<Tower>& towers, const Params& params) const;
+  std::vector<Tau> find_taus(const std::vector<Tower>& towers, const Params& params,
+                             std::vector<TauWindow>* windows = nullptr) const;
+  static uint32_t tau_record(const Tau& tau);
+  // word 7 of lane 0 and of lane 1
+  static std::array<uint64_t, 2> tau_words(const std::vector<Tau>& slots);
   std::vector<Jet> find_jets(const std::vector<Tower>& towers, const Params& params, int bank,
                              bool& mem_ue) const;
   Sums sum_energy(const std::vector<Tower>& towers, const std::vector<Jet>& jets,
@@ -249,6 +271,12 @@ class DctModel {
   void table_location(int table, int bank, int row, int& sram, int& sram_row) const;
   uint32_t walk_crc(int bank, bool& ue) const;
   const Params& params(int bank) const { return params_[bank]; }
+
+  // Tau seeds of every frame built from now on, for the NumPy check. A frame
+  // is found by its first cycle and the bank it was computed with, and taking
+  // it drops every older one.
+  void keep_tau_windows(bool on) { keep_tau_windows_ = on; }
+  bool take_tau_windows(uint64_t frame_cycle, int bank, std::vector<TauWindow>& windows);
 
  private:
   struct Lane {
@@ -419,6 +447,7 @@ class DctModel {
   int jet_rows_per_position_ = 0;
   bool egm_en_;
   bool spy_en_;
+  bool tau_en_;
 
   // time and timing knobs
   uint64_t now_ = 0;
@@ -518,6 +547,8 @@ class DctModel {
   };
   std::map<std::pair<int, int>, std::vector<RowChange>> row_changes_;
   mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed
+  bool keep_tau_windows_ = false;
+  mutable std::map<std::pair<uint64_t, int>, std::vector<TauWindow>> tau_windows_;
   // spy
   std::array<int, kMaxLanes> present_tap_{};
   std::vector<SpyState> spy_;

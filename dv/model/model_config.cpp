@@ -663,7 +663,7 @@ ApbResult DctModel::apb_read_registers(uint16_t addr) {
       return read_response(DCT_ID_VALUE);
     case DCT_REG_CAPS:
       return read_response(static_cast<uint32_t>(egm_en_) | (static_cast<uint32_t>(spy_en_) << 1) |
-                           (static_cast<uint32_t>(lanes_count_) << 8) |
+                           (static_cast<uint32_t>(tau_en_) << 2) | (static_cast<uint32_t>(lanes_count_) << 8) |
                            (static_cast<uint32_t>(core_) << 16));
     case DCT_REG_LINK_CTRL:
       return read_response(static_cast<uint32_t>(force_lock_) << 1, link_recent ? ~2u : ~0u);

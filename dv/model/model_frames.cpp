@@ -47,10 +47,10 @@ std::vector<int> rank(const std::vector<Entry>& slots) {
   return order;
 }
 
-void finish_lane(std::array<uint64_t, kFrameWords>& lane, uint64_t header, const Payload& payload) {
+void finish_lane(std::array<uint64_t, kFrameWords>& lane, uint64_t header, const Payload& payload, uint64_t taus) {
   lane[0] = header;
   for (int k = 0; k < 6; ++k) lane[1 + k] = payload[k];
-  lane[7] = 0;
+  lane[7] = taus;
   lane[8] = codec::crc16_words(lane.data(), 8);
 }
 
@@ -60,6 +60,15 @@ bool ExpectedFrame::matches(const FrameWords& seen) const {
   return std::any_of(options.begin(), options.end(), [&](const FrameWords& option) { return option == seen; });
 }
 
+std::array<uint64_t, 2> DctModel::tau_words(const std::vector<Tau>& slots) {
+  std::array<uint64_t, 2> words{};
+  std::vector<int> order = rank(slots);
+  for (int i = 0; i < 4 && i < static_cast<int>(order.size()); ++i) {
+    words[i / 2] |= uint64_t{tau_record(slots[order[i]])} << (24 * (i % 2));
+  }
+  return words;
+}
+
 FrameWords DctModel::build_frame(const Crossing& crossing, int bank) const {
   const Params& params = params_[bank];
   bool mem_ue = false;
@@ -67,12 +76,16 @@ FrameWords DctModel::build_frame(const Crossing& crossing, int bank) const {
   std::vector<EgCandidate> candidates = find_egamma(towers, params);
   std::vector<Jet> jets = find_jets(towers, params, bank, mem_ue);
   Sums sums = sum_energy(towers, jets, params);
+  std::vector<TauWindow> windows;
+  std::array<uint64_t, 2> taus = tau_words(find_taus(towers, params, keep_tau_windows_ ? &windows : nullptr));
+  if (keep_tau_windows_) tau_windows_[{crossing.a_cycle + 72, bank}] = windows;
 
   uint64_t header = uint64_t{0xBC} << 56;
   header |= static_cast<uint64_t>(crossing.bcn == 0) << 55;
   header |= static_cast<uint64_t>(crossing.bcn & 0xFFF) << 40;
   header |= static_cast<uint64_t>(params.epoch & 0xFF) << 32;
   header |= static_cast<uint64_t>(crossing.orbit & 0xFFFFFF) << 8;
+  header |= static_cast<uint64_t>(tau_en_) << 6;
   header |= static_cast<uint64_t>(egm_en_) << 5;
   header |= static_cast<uint64_t>(bank) << 4;
   header |= static_cast<uint64_t>(crossing.lane_bad != 0) << 3;
@@ -98,7 +111,7 @@ FrameWords DctModel::build_frame(const Crossing& crossing, int bank) const {
   put(payload, 348, 8, sums.met_phi);
   put(payload, 356, 20, sums.mht);
   put(payload, 376, 8, sums.mht_phi);
-  finish_lane(frame.lane0, header, payload);
+  finish_lane(frame.lane0, header, payload, taus[0]);
 
   // lane 1: lane-bad map and e/gamma
   payload = Payload{};
@@ -114,7 +127,7 @@ FrameWords DctModel::build_frame(const Crossing& crossing, int bank) const {
     put(payload, base + 22, 1, candidate.iso);
     put(payload, base + 23, 1, candidate.fg);
   }
-  finish_lane(frame.lane1, header, payload);
+  finish_lane(frame.lane1, header, payload, taus[1]);
   return frame;
 }
 
@@ -132,15 +145,16 @@ std::string DctModel::describe_diff(const ExpectedFrame& expected, const FrameWo
   struct Field {
     const char* name;
     int lane;
-    int word;  // -1 for payload
+    int word;  // -1 for the payload in words 1 to 6
     int lsb;
     int width;
   };
   std::vector<Field> fields = {
       {"header marker", 2, 0, 56, 8},  {"header BC0", 2, 0, 55, 1},   {"header BCN", 2, 0, 40, 12},
-      {"header EPOCH", 2, 0, 32, 8},   {"header orbit", 2, 0, 8, 24}, {"header bits 7:6", 2, 0, 6, 2},
-      {"header EGM", 2, 0, 5, 1},      {"header BANK", 2, 0, 4, 1},   {"header LANE_BAD", 2, 0, 3, 1},
-      {"header PLAYBACK", 2, 0, 2, 1}, {"header MEM_UE", 2, 0, 1, 1}, {"header CONFIGURED", 2, 0, 0, 1},
+      {"header EPOCH", 2, 0, 32, 8},   {"header orbit", 2, 0, 8, 24}, {"header bit 7", 2, 0, 7, 1},
+      {"header TAU", 2, 0, 6, 1},      {"header EGM", 2, 0, 5, 1},    {"header BANK", 2, 0, 4, 1},
+      {"header LANE_BAD", 2, 0, 3, 1}, {"header PLAYBACK", 2, 0, 2, 1}, {"header MEM_UE", 2, 0, 1, 1},
+      {"header CONFIGURED", 2, 0, 0, 1},
       {"lane 0 ET", 0, -1, 288, 20},   {"lane 0 HT", 0, -1, 308, 20}, {"lane 0 MET", 0, -1, 328, 20},
       {"lane 0 MET phi", 0, -1, 348, 8}, {"lane 0 MHT", 0, -1, 356, 20}, {"lane 0 MHT phi", 0, -1, 376, 8},
       {"lane 1 lane-bad map", 1, -1, 0, 36}, {"lane 1 spare", 1, -1, 324, 60},
@@ -156,6 +170,13 @@ std::string DctModel::describe_diff(const ExpectedFrame& expected, const FrameWo
     names.push_back("e/gamma " + std::to_string(i) + " iso");
     names.push_back("e/gamma " + std::to_string(i) + " fg");
   }
+  for (int i = 0; i < 4; ++i) {
+    names.push_back("tau " + std::to_string(i) + " ET");
+    names.push_back("tau " + std::to_string(i) + " eta");
+    names.push_back("tau " + std::to_string(i) + " phi");
+    names.push_back("tau " + std::to_string(i) + " iso");
+    names.push_back("tau " + std::to_string(i) + " side");
+  }
   for (int i = 0; i < 12; ++i) {
     const std::string* base = &names[8 * i];
     fields.push_back({base[0].c_str(), 0, -1, 24 * i, 16});
@@ -168,6 +189,17 @@ std::string DctModel::describe_diff(const ExpectedFrame& expected, const FrameWo
     fields.push_back({base[6].c_str(), 1, -1, lsb + 22, 1});
     fields.push_back({base[7].c_str(), 1, -1, lsb + 23, 1});
   }
+  for (int i = 0; i < 4; ++i) {
+    const std::string* base = &names[8 * 12 + 5 * i];
+    int lsb = 24 * (i % 2);
+    int lane = i / 2;
+    fields.push_back({base[0].c_str(), lane, 7, lsb, 14});
+    fields.push_back({base[1].c_str(), lane, 7, lsb + 14, 4});
+    fields.push_back({base[2].c_str(), lane, 7, lsb + 18, 4});
+    fields.push_back({base[3].c_str(), lane, 7, lsb + 22, 1});
+    fields.push_back({base[4].c_str(), lane, 7, lsb + 23, 1});
+  }
+  fields.push_back({"word 7 spare", 2, 7, 48, 16});
 
   auto report = [&](const char* name, int lane, uint64_t expected_value, uint64_t seen_value) {
     if (expected_value == seen_value) return;
@@ -181,14 +213,13 @@ std::string DctModel::describe_diff(const ExpectedFrame& expected, const FrameWo
     const auto& b = lane ? seen.lane1 : seen.lane0;
     for (const Field& field : fields) {
       if (field.lane != 2 && field.lane != lane) continue;
-      if (field.word == 0) {
-        uint64_t mask = (field.width == 64) ? ~uint64_t{0} : ((uint64_t{1} << field.width) - 1);
-        report(field.name, lane, (a[0] >> field.lsb) & mask, (b[0] >> field.lsb) & mask);
+      if (field.word >= 0) {
+        uint64_t mask = (uint64_t{1} << field.width) - 1;
+        report(field.name, lane, (a[field.word] >> field.lsb) & mask, (b[field.word] >> field.lsb) & mask);
       } else {
         report(field.name, lane, take(a, field.lsb, field.width), take(b, field.lsb, field.width));
       }
     }
-    report("word 7", lane, a[7], b[7]);
     report("CRC word 8", lane, a[8], b[8]);
   }
   return text.str();

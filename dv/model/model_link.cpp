@@ -19,7 +19,8 @@ bool is_bc0_header(bool valid, uint64_t word) { return valid && (word >> 56) == 
 
 }  // namespace
 
-DctModel::DctModel(int core, bool egm_en, bool spy_en) : core_(core), egm_en_(egm_en), spy_en_(spy_en) {
+DctModel::DctModel(int core, bool egm_en, bool spy_en, bool tau_en)
+    : core_(core), egm_en_(egm_en), spy_en_(spy_en), tau_en_(tau_en) {
   if (core_ != 8 && core_ != 16) core_ = 16;
   grid_ = core_ + 8;
   lanes_count_ = grid_ * grid_ / 16;
@@ -38,6 +39,7 @@ void DctModel::reset() {
   release_cycle_ = 0;
   lanes_from_ = 0;
   history_.clear();
+  tau_windows_.clear();
 
   lanes_.fill(Lane{});
   locked_ = false;

@@ -1,5 +1,6 @@
 // Self-test of the reference model against figures worked from the specification
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -294,6 +295,239 @@ void test_jets() {
   check(DctModel::calibrate_layer(3, 2, 64, 0) == 1, "round half up of 0.5");
   check(DctModel::calibrate_layer(1022, 0, 511, 0) == 1023, "product saturates at 1023");
   check(DctModel::calibrate_layer(20, 0, 128, 21) == 0, "under threshold is zero");
+}
+
+// Taus worked from the specification
+
+struct TauCase {
+  TowerGrid grid{16};
+  Params params;
+  std::vector<Tau> slots;
+  std::vector<TauWindow> windows;
+
+  // T goes into ECAL, so a tower holds up to 1023 unless given HCAL as well
+  void set(int eta, int phi, uint32_t total, uint32_t flags = 0) {
+    grid.set(eta, phi, std::min<uint32_t>(total, 1023), total > 1023 ? total - 1023 : 0, flags);
+  }
+  int run(const DctModel& model) {
+    windows.clear();
+    slots = model.find_taus(grid.towers, params, &windows);
+    int valid = 0;
+    for (const Tau& tau : slots) valid += tau.valid;
+    return valid;
+  }
+  const TauWindow* window(uint32_t eta, uint32_t phi) const {
+    for (const TauWindow& sums : windows) {
+      if (sums.eta == eta && sums.phi == phi) return &sums;
+    }
+    return nullptr;
+  }
+};
+
+// The example of the specification, seed at core (5, 8)
+void tau_example(TauCase& example) {
+  example.set(5, 8, 60);
+  example.set(4, 8, 10);
+  example.set(6, 8, 12);
+  example.set(5, 9, 20);
+  example.set(5, 7, 8);
+  example.set(4, 10, 3);
+  example.set(5, 10, 15);
+  example.set(5, 6, 6);
+  example.set(8, 8, 5);
+  example.set(5, 11, 4);
+}
+
+// A frame of one crossing with identity calibration in bank 0, ECAL raw = T
+FrameWords tau_frame(DctModel& model, const TauCase& taus) {
+  int grid = model.grid();
+  for (int row = 0; row < model.table_rows(0); ++row) {
+    Row data{};
+    for (int j = 0; j < 4; ++j) {
+      codec::set_field(data, 54 * j + 8, 9, 128);
+      codec::set_field(data, 54 * j + 35, 9, 128);
+    }
+    model.table_row_write(0, 0, row, data);
+  }
+  Crossing crossing;
+  crossing.bcn = 5;
+  crossing.raw.assign(grid * grid, 0);
+  for (int i = 0; i < grid * grid; ++i) {
+    const Tower& tower = taus.grid.towers[i];
+    crossing.raw[i] = tower.ecal | tower.hcal << 10 | tower.flags << 20;
+  }
+  return model.build_frame(crossing, 0);
+}
+
+void test_taus() {
+  DctModel model(16, true);
+  DctModel notau(16, true, false, false);
+
+  // example: C3 110, N 18, S 6, C 128, W 143, I 15, isolated by the ratio
+  TauCase example;
+  tau_example(example);
+  check(example.run(model) == 1, "tau example: one seed");
+  const TauWindow* sums = example.window(5, 8);
+  check(sums && sums->c3 == 110 && sums->north == 18 && sums->south == 6 && sums->side && sums->cluster == 128 &&
+            sums->window == 143 && sums->isolation == 15 && sums->iso,
+        "tau example: C3 110, N 18, S 6, side 1, C 128, W 143, I 15, iso");
+  check(example.slots[34].valid && DctModel::tau_record(example.slots[34]) == 0xE14080,
+        "tau example: slot 34 holds 0xE14080, got " + hex(DctModel::tau_record(example.slots[34])));
+
+  FrameWords frame = tau_frame(model, example);
+  check(frame.lane0[7] == 0xE14080 && frame.lane1[7] == 0, "tau example: word 7 of lane 0 is 0xE14080, lane 1 0");
+  check(((frame.lane0[0] >> 6) & 1u) && ((frame.lane1[0] >> 6) & 1u), "tau example: header bit 6 set");
+  check((frame.lane0[8] & 0xFFFF) == codec::crc16_words(frame.lane0.data(), 8) &&
+            codec::crc16_words(frame.lane0.data(), 7) != codec::crc16_words(frame.lane0.data(), 8),
+        "tau example: CRC covers word 7");
+  FrameWords plain = tau_frame(notau, example);
+  check(plain.lane0[7] == 0 && plain.lane1[7] == 0 && !((plain.lane0[0] >> 6) & 1u) && !((plain.lane1[0] >> 6) & 1u),
+        "without the tau finder word 7 is zero and header bit 6 is 0");
+  check(notau.find_taus(example.grid.towers, example.params)[34].valid == false, "no taus without the tau finder");
+  check((model.apb_read(DCT_REG_CAPS).rdata & DCT_CAPS_TAU) && !(notau.apb_read(DCT_REG_CAPS).rdata & DCT_CAPS_TAU),
+        "CAPS.TAU follows the build");
+
+  // (5, 6) = 40 is no seed, and the seed takes it as its S strip
+  example.set(5, 6, 40);
+  check(example.run(model) == 1, "tau example with (5,6) = 40: one seed");
+  sums = example.window(5, 8);
+  check(sums && !sums->side && sums->south == 40 && sums->cluster == 150 && sums->window == 177 &&
+            sums->isolation == 27 && sums->iso,
+        "tau example with (5,6) = 40: side 0, C 150, W 177, I 27, iso");
+  check(example.slots[34].valid && example.slots[34].et == 150 && !example.slots[34].side,
+        "tau example with (5,6) = 40: ET 150 in slot 34");
+
+  // a tau split in phi seeds once
+  TauCase split;
+  split.set(5, 8, 60);
+  split.set(5, 6, 40);
+  check(split.run(model) == 1 && split.slots[34].valid, "T = 60 at (5,8) and 40 at (5,6): one tau in slot 34");
+  sums = split.window(5, 8);
+  check(sums && !sums->side && sums->cluster == 100 && sums->isolation == 0 && sums->iso,
+        "split deposit: S 40 taken, C 100, I 0");
+
+  // equal pairs at every offset of the footprint: the tower higher in phi,
+  // or higher in eta in the same row, is the one seed
+  for (int dp = -2; dp <= 2; ++dp) {
+    for (int de = -1; de <= 1; ++de) {
+      if (dp == 0 && de == 0) continue;
+      TauCase pair;
+      pair.set(5, 8, 30);
+      pair.set(5 + de, 8 + dp, 30);
+      bool later = dp > 0 || (dp == 0 && de > 0);
+      int eta = later ? 5 + de : 5;
+      int phi = later ? 8 + dp : 8;
+      bool one = pair.run(model) == 1 && pair.window(eta, phi) != nullptr;
+      check(one, "equal pair at offset (" + std::to_string(de) + "," + std::to_string(dp) + "): one seed at (" +
+                     std::to_string(eta) + "," + std::to_string(phi) + ")");
+    }
+  }
+
+  // N and S tie, the N strip is taken
+  TauCase tie;
+  tie.set(5, 8, 60);
+  tie.set(5, 10, 10);
+  tie.set(4, 6, 4);
+  tie.set(6, 6, 6);
+  check(tie.run(model) == 1, "strip tie: one seed");
+  sums = tie.window(5, 8);
+  check(sums && sums->north == 10 && sums->south == 10 && sums->side && sums->cluster == 70 && sums->isolation == 10,
+        "strip tie N 10 = S 10: side 1, C 70, I 10");
+  check(tie.slots[34].side, "strip tie: record side 1");
+  tie.set(6, 6, 7);
+  tie.run(model);
+  sums = tie.window(5, 8);
+  check(sums && !sums->side && sums->cluster == 71 && sums->isolation == 10, "S one above N: side 0, C 71");
+
+  // isolation at the floor, and one above it where the ratio fails
+  TauCase floor;
+  floor.params.tau_seed_thr = 30;
+  floor.params.tau_iso_floor = 20;
+  floor.set(5, 8, 60);
+  floor.set(8, 8, 20);
+  check(floor.run(model) == 1, "floor: one seed over TAU_SEED_THR 30");
+  sums = floor.window(5, 8);
+  check(sums && sums->cluster == 60 && sums->isolation == 20 && sums->iso, "I 20 at TAU_ISO_FLOOR 20 is isolated");
+  floor.set(8, 8, 21);
+  floor.run(model);
+  sums = floor.window(5, 8);
+  check(sums && sums->isolation == 21 && !sums->iso, "I 21 over the floor, 21 * 128 > 60 * 0x20: not isolated");
+  check(!floor.slots[34].iso, "floor: record iso 0");
+
+  // I * 128 == C * TAU_ISO_RATIO, and one LSB past
+  TauCase ratio;
+  ratio.params.tau_seed_thr = 100;
+  ratio.params.tau_iso_floor = 0;
+  ratio.set(5, 8, 128);
+  ratio.set(2, 8, 32);
+  ratio.run(model);
+  sums = ratio.window(5, 8);
+  check(sums && sums->cluster == 128 && sums->isolation == 32 && sums->iso, "32 * 128 == 128 * 0x20: isolated");
+  ratio.set(2, 8, 33);
+  ratio.run(model);
+  sums = ratio.window(5, 8);
+  check(sums && sums->isolation == 33 && !sums->iso, "33 * 128 > 128 * 0x20: not isolated");
+
+  // C past 16383 saturates the ET field
+  TauCase saturated;
+  for (int dp = -2; dp <= 2; ++dp) {
+    for (int de = -1; de <= 1; ++de) saturated.set(5 + de, 8 + dp, 2040);
+  }
+  saturated.set(5, 8, 2046);
+  check(saturated.run(model) == 1, "saturated cluster: one seed");
+  sums = saturated.window(5, 8);
+  check(sums && sums->c3 == 18366 && sums->cluster == 24486 && sums->side, "saturated cluster: C3 18366, C 24486");
+  check(saturated.slots[34].et == 16383 && DctModel::tau_record(saturated.slots[34]) == 0xE17FFF,
+        "saturated cluster: ET 16383, record 0xE17FFF");
+
+  // SPIKE vetoes a seed, zero and sub-threshold towers are no seeds
+  TauCase spike;
+  spike.set(5, 8, 60, 2);
+  spike.set(10, 3, 7);
+  check(spike.run(model) == 0, "SPIKE seed and T 7 under TAU_SEED_THR 8: no tau");
+
+  // seven taus of ET 50: the four lowest slots go out, in slot order
+  TauCase order;
+  const int place[7][2] = {{9, 9}, {13, 1}, {1, 9}, {5, 1}, {5, 9}, {1, 1}, {9, 1}};
+  for (const auto& at : place) order.set(at[0], at[1], 50);
+  check(order.run(model) == 7, "seven equal taus");
+  auto record = [](uint32_t et, uint32_t eta, uint32_t phi) {
+    return uint64_t{et | eta << 14 | phi << 18 | 1u << 22 | 1u << 23};
+  };
+  std::array<uint64_t, 2> words = DctModel::tau_words(order.slots);
+  check(words[0] == (record(50, 1, 1) | record(50, 5, 1) << 24) && words[1] == (record(50, 9, 1) | record(50, 13, 1) << 24),
+        "equal ET: slots 0, 2, 4, 6 in order, got " + hex(words[0]) + " " + hex(words[1]));
+  order.set(13, 9, 70);
+  order.run(model);
+  words = DctModel::tau_words(order.slots);
+  check(words[0] == (record(70, 13, 9) | record(50, 1, 1) << 24) && words[1] == (record(50, 5, 1) | record(50, 9, 1) << 24),
+        "higher ET first, then slots 0, 2 and 4");
+  TauCase two;
+  two.set(3, 12, 30);
+  two.run(model);
+  words = DctModel::tau_words(two.slots);
+  check(words[0] == record(30, 3, 12) && words[1] == 0, "one tau: the other three records are zero");
+
+  // CORE 8 corners, where the windows reach 3 towers into the halo
+  DctModel small(8, true);
+  TauCase corner;
+  corner.grid = TowerGrid(8);
+  corner.set(7, 7, 25);
+  corner.set(7, 9, 5);
+  corner.set(10, 10, 9);
+  corner.set(4, 4, 3);
+  corner.set(0, 0, 20);
+  corner.set(-1, -2, 4);
+  corner.set(-3, -3, 6);
+  check(corner.run(small) == 2 && corner.slots.size() == 16, "CORE 8 corners: two seeds, 16 slots");
+  sums = corner.window(7, 7);
+  check(corner.slots[15].valid && sums && sums->side && sums->cluster == 30 && sums->window == 42 &&
+            sums->isolation == 12,
+        "CORE 8 seed (7,7) in slot 15: N 5 from the halo, C 30, W 42, I 12");
+  sums = corner.window(0, 0);
+  check(corner.slots[0].valid && sums && !sums->side && sums->cluster == 24 && sums->window == 30 &&
+            sums->isolation == 6,
+        "CORE 8 seed (0,0) in slot 0: S 4 from the halo, C 24, W 30, I 6");
 }
 
 // Whole model: lock, latency, frames, commit and swap
@@ -819,6 +1053,7 @@ int main(int argc, char** argv) {
   test_cordic();
   test_egamma();
   test_jets();
+  test_taus();
   test_upsets();
   test_top(16);
   test_top(8);
