@@ -38,7 +38,8 @@ Bench::Bench(const Options& options, int argc, char** argv)
       context_(new VerilatedContext),
       core_(TB_CORE),
       egm_(TB_EGM_EN != 0),
-      model_(TB_CORE, TB_EGM_EN != 0, TB_SPY_EN != 0),
+      tau_(TB_TAU_EN != 0),
+      model_(TB_CORE, TB_EGM_EN != 0, TB_SPY_EN != 0, TB_TAU_EN != 0),
       lanes_(TB_CORE),
       rng_(options.seed * 0x9E3779B97F4A7C15ull + 1) {
   context_->commandArgs(argc, argv);
@@ -71,7 +72,8 @@ Bench::Bench(const Options& options, int argc, char** argv)
   if (!options.dump.empty()) {
     dump_ = std::fopen(options.dump.c_str(), "w");
     if (!dump_) error("cannot open the dump file " + options.dump);
-    else std::fprintf(dump_, "core %d egm %d\n", core_, egm_ ? 1 : 0);
+    else std::fprintf(dump_, "core %d egm %d tau %d\n", core_, egm_ ? 1 : 0, tau_ ? 1 : 0);
+    model_.keep_tau_windows(dump_ != nullptr);
   }
   if (!options.trace.empty()) {
     trace_ = std::fopen(options.trace.c_str(), "w");
@@ -507,11 +509,13 @@ void Bench::check_frame() {
     uint64_t header = words[0];
     if ((header >> 56) != 0xBC) error(name + "marker not 0xBC in " + hex(header));
     if ((header >> 52) & 7u) error(name + "header bits 54:52 not zero");
-    if ((header >> 6) & 3u) error(name + "header bits 7:6 not zero");
+    if ((header >> 7) & 1u) error(name + "header bit 7 not zero");
+    if (((header >> 6) & 1u) != tau_) error(name + "TAU bit does not match the build");
     uint32_t bcn = (header >> 40) & 0xFFF;
     if (((header >> 55) & 1u) != (bcn == 0)) error(name + "BC0 does not match BCN");
     if (((header >> 5) & 1u) != egm_) error(name + "EGM bit does not match the build");
-    if (words[7]) error(name + "word 7 not zero");
+    if (words[7] >> 48) error(name + "word 7 bits 63:48 not zero");
+    if (!tau_ && words[7]) error(name + "word 7 not zero in the build without taus");
     if (words[8] >> 16) error(name + "word 8 bits 63:16 not zero");
     if ((words[8] & 0xFFFF) != crc16_words(words.data(), 8)) error(name + "bad CRC");
   }
@@ -537,12 +541,22 @@ void Bench::check_frame() {
       ++mismatched_;
       // sort the differences so that one faulty unit does not hide the others
       bool egm_only = false;
+      bool tau_only = false;
       for (const auto& option : expected.options) {
         bool same = option.lane0 == seen.lane0 && option.lane1[0] == seen.lane1[0] &&
                     ((option.lane1[1] ^ seen.lane1[1]) & 0xFFFFFFFFFull) == 0;
         egm_only |= same;
+        // word 7, header bit 6 and the CRC that covers them
+        bool taus = true;
+        for (int w = 0; w < 7; ++w) {
+          uint64_t mask = w == 0 ? ~uint64_t{0x40} : ~uint64_t{0};
+          taus = taus && ((option.lane0[w] ^ seen.lane0[w]) & mask) == 0 &&
+                 ((option.lane1[w] ^ seen.lane1[w]) & mask) == 0;
+        }
+        tau_only |= taus;
       }
-      error(std::string(egm_only ? "e/gamma payload" : "output frame") + " of BCN " + std::to_string(expected.bcn) +
+      const char* kind = tau_only ? "tau word 7" : egm_only ? "e/gamma payload" : "output frame";
+      error(std::string(kind) + " of BCN " + std::to_string(expected.bcn) +
             " orbit " + std::to_string(expected.orbit) + " differs from the model:\n" +
             dct::DctModel::describe_diff(expected, seen));
     }
@@ -582,6 +596,17 @@ void Bench::check_frame() {
       std::fprintf(dump_, "out%d", lane);
       for (uint64_t word : lane ? seen.lane1 : seen.lane0) std::fprintf(dump_, " %016" PRIx64, word);
       std::fprintf(dump_, "\n");
+    }
+
+    // the model's sums of every tau seed of this frame
+    std::vector<dct::TauWindow> windows;
+    int bank = static_cast<int>((seen.lane0[0] >> 4) & 1u);
+    if (model_.take_tau_windows(collect_start_ - model_base_, bank, windows)) {
+      std::fprintf(dump_, "taus %zu\n", windows.size());
+      for (const dct::TauWindow& sums : windows) {
+        std::fprintf(dump_, "tau %u %u %u %u %u %u %u %u\n", sums.eta, sums.phi, sums.c3, sums.north, sums.south,
+                     sums.cluster, sums.window, sums.isolation);
+      }
     }
   }
 }
@@ -636,7 +661,8 @@ void Bench::dump_config(const Config& config) {
   for (size_t r = 0; r < config.jet.size(); ++r) row_words("jet", r, config.jet[r]);
   std::fprintf(dump_, "param");
   for (int w = 0; w < 9; ++w) std::fprintf(dump_, " %x", config.params.word(w));
-  std::fprintf(dump_, "\n");
+  std::fprintf(dump_, " %x %x %x\n", config.params.tau_seed_thr, config.params.tau_iso_floor,
+               config.params.tau_iso_ratio);
 }
 
 void Bench::load_shadow(const Config& config, int apb_rows) {

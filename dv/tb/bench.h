@@ -146,6 +146,7 @@ class Bench {
   int core() const { return core_; }
   int grid() const { return core_ + 8; }
   bool egm() const { return egm_; }
+  bool tau() const { return tau_; }
   const Options& options() const { return options_; }
   FILE* dump() { return dump_; }
   void dump_config(const Config& config);
@@ -165,6 +166,7 @@ class Bench {
   std::unique_ptr<Vdct_top> top_;
   int core_;
   bool egm_;
+  bool tau_;
   dct::DctModel model_;
   LaneDriver lanes_;
   std::mt19937_64 rng_;
