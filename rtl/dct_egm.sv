@@ -1,7 +1,7 @@
 // e/gamma finder
 //
 // Calibrated rows are kept in a small row store indexed by grid row modulo
-// its depth, split into four eta slices (dct_egm_store). One cycle per step,
+// its depth, split into four eta slices (dct_row_store). One cycle per step,
 // eight steps per crossing, the store hands the rows around CORE/8 core rows
 // to stage 1 (dct_egm_column) for column sums and seed tests, then stages 2
 // and 3 (dct_egm_cand) form window sums and apply the H/E and isolation tests.
@@ -11,6 +11,7 @@
 
 module dct_egm
   import dct_pkg::*;
+  import dct_window_pkg::*;
   import dct_egm_pkg::*;
 #(
     parameter int CORE = 16,
@@ -23,7 +24,7 @@ module dct_egm
 
     input dct_tower_t [TPC-1:0] cal_all_row,
     input logic cal_all_row_valid,
-    input logic [2:0] cal_all_row_index,
+    input logic [ROW_GROUP_W-1:0] cal_all_row_index,
     input dct_xing_t cal_all_xing,
     input dct_params_t [1:0] cfg_all_params,
 
@@ -34,53 +35,31 @@ module dct_egm
 
   localparam int ROWS_PER_STEP = CORE / 8;
   localparam int WINDOW_ROWS = ROWS_PER_STEP + 4;
-  // Steps start the cycle after this group arrives. Earlier, a step reads rows
-  // not yet stored; later, the last steps read slots that the next crossing's
-  // first groups have already overwritten.
-  localparam int FIRST_STEP_GROUP = (CORE == 16) ? 2 : 4;
-  localparam int STEPS = 8;
   localparam int BLOCK_COLS = CORE / 2;
+
+  // At CORE 16 the store keeps 12 rows. A row is overwritten, by group 4
+  // onward or by the next crossing, only after the last step that reads it.
+  localparam int STORE_ROWS = (CORE == 16) ? 12 : GRID;
 
   // Step sequence
   logic step_active_s0;
-  logic [2:0] step_index_s0;
-  logic step_start;
+  logic [STEP_W-1:0] step_index_s0;
   logic step_tag_s0;
   dct_xing_t xing_hold_q;
 
-  assign step_start = cal_all_row_valid && (cal_all_row_index == 3'(FIRST_STEP_GROUP));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_active_s0 <= 1'b0;
-      step_index_s0  <= '0;
-    end else if (step_start) begin
-      step_active_s0 <= 1'b1;
-      step_index_s0  <= '0;
-    end else if (step_active_s0) begin
-      step_index_s0 <= step_index_s0 + 3'd1;
-      if (step_index_s0 == 3'(STEPS - 1)) begin
-        step_active_s0 <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_tag_s0 <= 1'b0;
-    end else if (step_start) begin
-      step_tag_s0 <= cal_all_xing.bank;
-    end
-  end
-
-  // Sideband is final with row group 7
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xing_hold_q <= '0;
-    end else if (cal_all_row_valid && (cal_all_row_index == 3'(STEPS - 1))) begin
-      xing_hold_q <= cal_all_xing;
-    end
-  end
+  dct_step_sequence #(
+      .CORE(CORE)
+  ) u_steps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cal_all_row_valid(cal_all_row_valid),
+      .cal_all_row_index(cal_all_row_index),
+      .cal_all_xing(cal_all_xing),
+      .step_all_active_s0(step_active_s0),
+      .step_all_index_s0(step_index_s0),
+      .step_all_tag_s0(step_tag_s0),
+      .step_all_xing(xing_hold_q)
+  );
 
   // Row store, in eta slices over the grid columns that stage 1 reads
   localparam int STORE_SLICES = 4;
@@ -92,11 +71,11 @@ module dct_egm
 
   dct_tower_t [STORE_SLICES-1:0][ROWS_PER_GROUP-1:0][SLICE_COLS-1:0] slice_row;
   logic [STORE_SLICES-1:0][SLICE_COLS-1:0][WINDOW_ROWS-1:0][TOWER_ET_W-1:0] slice_total_s0;
-  dct_egm_layers_t [STORE_SLICES-1:0][SLICE_COLS-1:0][LAYER_ROWS-1:0] slice_layers_s0;
-  dct_egm_flags_t [STORE_SLICES-1:0][SLICE_COLS-1:0][ROWS_PER_STEP-1:0] slice_flags_s0;
+  dct_window_layers_t [STORE_SLICES-1:0][SLICE_COLS-1:0][LAYER_ROWS-1:0] slice_layers_s0;
+  dct_window_flags_t [STORE_SLICES-1:0][SLICE_COLS-1:0][ROWS_PER_STEP-1:0] slice_flags_s0;
   logic [WINDOW_ROWS-1:0][TOTAL_COLS-1:0][TOWER_ET_W-1:0] store_column_total_s0;
-  dct_egm_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] store_column_layers_s0;
-  dct_egm_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] store_column_flags_s0;
+  dct_window_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] store_column_layers_s0;
+  dct_window_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] store_column_flags_s0;
 
   always_comb begin
     for (int slice = 0; slice < STORE_SLICES; slice++) begin
@@ -109,16 +88,30 @@ module dct_egm
   end
 
   for (genvar slice = 0; slice < STORE_SLICES; slice++) begin : g_store
-    dct_egm_store #(
+    dct_row_store #(
         .CORE(CORE),
         .COLS(SLICE_COLS),
-        .FIRST_COL(HALO - 2 + slice * SLICE_COLS)
+        .FIRST_COL(HALO - 2 + slice * SLICE_COLS),
+        .STORE_ROWS(STORE_ROWS),
+        .FIRST_ROW(0),
+        .LAST_ROW(GRID - 1),
+        .TOTAL_ROWS(WINDOW_ROWS),
+        .TOTAL_OFFSET(HALO - 2),
+        .LAYER_ROWS(LAYER_ROWS),
+        .LAYER_OFFSET(HALO - 1),
+        .LAYER_FIRST_COL(HALO - 1),
+        .LAYER_LAST_COL(HALO + CORE),
+        .FLAG_ROWS(ROWS_PER_STEP),
+        .FLAG_OFFSET(HALO),
+        .FLAG_FIRST_COL(HALO),
+        .FLAG_LAST_COL(HALO + CORE - 1),
+        .KEEP_FG(1'b1)
     ) u_store (
         .clk(clk),
         .cal_all_row(slice_row[slice]),
         .cal_all_row_valid(cal_all_row_valid),
         .cal_all_row_index(cal_all_row_index),
-        .egm_all_step_s0(step_index_s0),
+        .finder_store_step_s0(step_index_s0),
         .store_column_total_s0(slice_total_s0[slice]),
         .store_column_layers_s0(slice_layers_s0[slice]),
         .store_column_flags_s0(slice_flags_s0[slice])
@@ -158,7 +151,7 @@ module dct_egm
   logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_seed_s1;
   logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_fg_s1;
   logic column_cand_valid_s1;
-  logic [2:0] column_cand_step_s1;
+  logic [STEP_W-1:0] column_cand_step_s1;
   logic column_cand_tag_s1;
 
   dct_egm_column #(
@@ -185,7 +178,7 @@ module dct_egm
   // Window sums, H/E and isolation
   dct_egm_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cand_s3;
   logic step_valid_s3;
-  logic [2:0] step_index_s3;
+  logic [STEP_W-1:0] step_index_s3;
 
   dct_egm_cand #(
       .CORE(CORE)
@@ -211,7 +204,7 @@ module dct_egm
   logic first_step_s3;
 
   assign first_step_s3 = step_valid_s3 && (step_index_s3 == '0);
-  assign last_step_s3  = step_valid_s3 && (step_index_s3 == 3'(STEPS - 1));
+  assign last_step_s3  = step_valid_s3 && (step_index_s3 == LAST_STEP);
 
   always_ff @(posedge clk) begin
     if (step_valid_s3) begin
@@ -221,7 +214,7 @@ module dct_egm
         end
       end
       for (int step = 0; step < STEPS; step++) begin
-        if (step_index_s3 == 3'(step)) begin
+        if (step_index_s3 == STEP_W'(step)) begin
           for (int row = 0; row < ROWS_PER_STEP; row++) begin
             for (int core_eta = 0; core_eta < CORE; core_eta++) begin
               if (cand_s3[row][core_eta].valid) begin
@@ -229,8 +222,8 @@ module dct_egm
                     valid: 1'b1,
                     fg: cand_s3[row][core_eta].fg,
                     iso: cand_s3[row][core_eta].iso,
-                    phi: 4'(ROWS_PER_STEP * step + row),
-                    eta: 4'(core_eta),
+                    phi: CORE_PHI_W'(ROWS_PER_STEP * step + row),
+                    eta: CORE_ETA_W'(core_eta),
                     et: cand_s3[row][core_eta].et
                 };
               end
@@ -249,7 +242,7 @@ module dct_egm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       output_valid_q <= 1'b0;
-    end else begin
+    end else if (last_step_s3 || output_valid_q) begin
       output_valid_q <= last_step_s3 && xing_hold_q.valid;
     end
   end

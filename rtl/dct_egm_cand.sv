@@ -5,6 +5,7 @@
 
 module dct_egm_cand
   import dct_pkg::*;
+  import dct_window_pkg::*;
   import dct_egm_pkg::*;
 #(
     parameter int CORE = 16,
@@ -22,12 +23,12 @@ module dct_egm_cand
     input logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_seed_s1,
     input logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_fg_s1,
     input logic column_cand_valid_s1,
-    input logic [2:0] column_cand_step_s1,
+    input logic [STEP_W-1:0] column_cand_step_s1,
     input logic column_cand_tag_s1,
 
     output dct_egm_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cand_egm_cands_s3,
     output logic cand_egm_valid_s3,
-    output logic [2:0] cand_egm_step_s3
+    output logic [STEP_W-1:0] cand_egm_step_s3
 );
 
   localparam int T25_W = TOWER_ET_W + 5;
@@ -47,7 +48,7 @@ module dct_egm_cand
   logic [ROWS_PER_STEP-1:0][CORE-1:0] seed_s1;
   logic [ROWS_PER_STEP-1:0][CORE-1:0] fg_s1;
   logic step_valid_s1;
-  logic [2:0] step_index_s1;
+  logic [STEP_W-1:0] step_index_s1;
   logic step_tag_s1;
 
   assign total5_s1 = column_cand_total5_s1;
@@ -61,7 +62,7 @@ module dct_egm_cand
   // Stage 2: window sums
   window_sum_t [ROWS_PER_STEP-1:0][CORE-1:0] window_s2;
   logic step_valid_s2;
-  logic [2:0] step_index_s2;
+  logic [STEP_W-1:0] step_index_s2;
   logic step_tag_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,7 +70,7 @@ module dct_egm_cand
       step_valid_s2 <= 1'b0;
       step_index_s2 <= '0;
       step_tag_s2   <= 1'b0;
-    end else begin
+    end else if (step_valid_s1 || step_valid_s2) begin
       step_valid_s2 <= step_valid_s1;
       if (step_valid_s1) begin
         step_index_s2 <= step_index_s1;
@@ -115,7 +116,7 @@ module dct_egm_cand
   // Stage 3: H/E cut and isolation
   dct_egm_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cand_s3;
   logic step_valid_s3;
-  logic [2:0] step_index_s3;
+  logic [STEP_W-1:0] step_index_s3;
   logic [RATIO_W-1:0] he_ratio_s2;
   logic [RATIO_W-1:0] iso_ratio_s2;
 
@@ -126,7 +127,7 @@ module dct_egm_cand
     if (!rst_n) begin
       step_valid_s3 <= 1'b0;
       step_index_s3 <= '0;
-    end else begin
+    end else if (step_valid_s2 || step_valid_s3) begin
       step_valid_s3 <= step_valid_s2;
       if (step_valid_s2) begin
         step_index_s3 <= step_index_s2;

@@ -8,6 +8,7 @@
 
 module dct_egm_column
   import dct_pkg::*;
+  import dct_window_pkg::*;
   import dct_egm_pkg::*;
 #(
     parameter int CORE = 16,
@@ -23,24 +24,24 @@ module dct_egm_column
     input dct_params_t [1:0] cfg_all_params,
 
     input logic egm_column_active_s0,
-    input logic [2:0] egm_all_step_s0,
+    input logic [STEP_W-1:0] egm_all_step_s0,
     input logic egm_column_tag_s0,
     input logic [WINDOW_ROWS-1:0][TOTAL_COLS-1:0][TOWER_ET_W-1:0] store_column_total_s0,
-    input dct_egm_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] store_column_layers_s0,
-    input dct_egm_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] store_column_flags_s0,
+    input dct_window_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] store_column_layers_s0,
+    input dct_window_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] store_column_flags_s0,
 
     output logic [ROWS_PER_STEP-1:0][TOTAL_COLS-1:0][T5_W-1:0] column_cand_total5_s1,
     output dct_egm_column_t [ROWS_PER_STEP-1:0][LAYER_COLS-1:0] column_cand_sums_s1,
     output logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_seed_s1,
     output logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_fg_s1,
     output logic column_cand_valid_s1,
-    output logic [2:0] column_cand_step_s1,
+    output logic [STEP_W-1:0] column_cand_step_s1,
     output logic column_cand_tag_s1
 );
 
   logic [WINDOW_ROWS-1:0][TOTAL_COLS-1:0][TOWER_ET_W-1:0] total_s0;
-  dct_egm_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] layers_s0;
-  dct_egm_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] flags_s0;
+  dct_window_layers_t [LAYER_ROWS-1:0][LAYER_COLS-1:0] layers_s0;
+  dct_window_flags_t [ROWS_PER_STEP-1:0][CORE-1:0] flags_s0;
 
   assign total_s0  = store_column_total_s0;
   assign layers_s0 = store_column_layers_s0;
@@ -53,7 +54,7 @@ module dct_egm_column
   logic [ROWS_PER_STEP-1:0][CORE-1:0] seed_s1;
   logic [ROWS_PER_STEP-1:0][CORE-1:0] fg_s1;
   logic step_valid_s1;
-  logic [2:0] step_index_s1;
+  logic [STEP_W-1:0] step_index_s1;
   logic step_tag_s1;
 
   assign seed_threshold_s0 = cfg_all_params[egm_column_tag_s0].eg_seed_thr;
@@ -63,12 +64,41 @@ module dct_egm_column
       step_valid_s1 <= 1'b0;
       step_index_s1 <= '0;
       step_tag_s1   <= 1'b0;
-    end else begin
+    end else if (egm_column_active_s0 || step_valid_s1) begin
       step_valid_s1 <= egm_column_active_s0;
       if (egm_column_active_s0) begin
         step_index_s1 <= egm_all_step_s0;
         step_tag_s1   <= egm_column_tag_s0;
       end
+    end
+  end
+
+  // Seed tests over the 3x3 ECAL window
+  localparam int SEED_REACH = 1;
+  localparam int SEED_SPAN = 2 * SEED_REACH + 1;
+
+  logic [ROWS_PER_STEP-1:0][CORE-1:0] seed_pass_s0;
+
+  for (genvar row = 0; row < ROWS_PER_STEP; row++) begin : g_seed_row
+    for (genvar core_eta = 0; core_eta < CORE; core_eta++) begin : g_seed
+      logic [SEED_SPAN-1:0][SEED_SPAN-1:0][LAYER_ET_W-1:0] window;
+
+      for (genvar dp = 0; dp < SEED_SPAN; dp++) begin : g_window_row
+        for (genvar de = 0; de < SEED_SPAN; de++) begin : g_window_col
+          assign window[dp][de] = layers_s0[row+dp][core_eta+de].ecal;
+        end
+      end
+
+      dct_seed_test #(
+          .ETA_REACH(SEED_REACH),
+          .PHI_REACH(SEED_REACH),
+          .VALUE_W  (LAYER_ET_W)
+      ) u_seed_test (
+          .column_seed_window(window),
+          .column_seed_spike(flags_s0[row][core_eta].spike),
+          .column_seed_threshold(seed_threshold_s0),
+          .seed_column_pass(seed_pass_s0[row][core_eta])
+      );
     end
   end
 
@@ -89,34 +119,12 @@ module dct_egm_column
               T3_W'(total_s0[row+2][col+1]) + T3_W'(total_s0[row+3][col+1]);
         end
         for (int core_eta = 0; core_eta < CORE; core_eta++) begin
-          seed_s1[row][core_eta] <= seed_test(
-              layers_s0[row][core_eta+:3],
-              layers_s0[row+1][core_eta+:3],
-              layers_s0[row+2][core_eta+:3],
-              flags_s0[row][core_eta].spike,
-              seed_threshold_s0
-          );
-          fg_s1[row][core_eta] <= flags_s0[row][core_eta].fg;
+          seed_s1[row][core_eta] <= seed_pass_s0[row][core_eta];
+          fg_s1[row][core_eta]   <= flags_s0[row][core_eta].fg;
         end
       end
     end
   end
-
-  // The seed beats the rows above and its right neighbour strictly, the rest or equal
-  function automatic logic seed_test(input dct_egm_layers_t [2:0] below,
-                                     input dct_egm_layers_t [2:0] centre,
-                                     input dct_egm_layers_t [2:0] above, input logic spike,
-                                     input logic [LAYER_ET_W-1:0] threshold);
-    logic [LAYER_ET_W-1:0] seed_et;
-    logic pass;
-    seed_et = centre[1].ecal;
-    pass = (seed_et != '0) && (seed_et >= threshold) && !spike;
-    pass = pass && (seed_et > above[0].ecal) && (seed_et > above[1].ecal) &&
-        (seed_et > above[2].ecal) && (seed_et > centre[2].ecal);
-    pass = pass && (seed_et >= below[0].ecal) && (seed_et >= below[1].ecal) &&
-        (seed_et >= below[2].ecal) && (seed_et >= centre[0].ecal);
-    return pass;
-  endfunction
 
   assign column_cand_total5_s1 = total5_s1;
   assign column_cand_sums_s1   = column_s1;

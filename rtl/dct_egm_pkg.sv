@@ -8,18 +8,6 @@ package dct_egm_pkg;
   localparam int T3_W = TOWER_ET_W + 2;
   localparam int T5_W = TOWER_ET_W + 3;
 
-  // Layer energies of a stored tower
-  typedef struct packed {
-    logic [LAYER_ET_W-1:0] hcal;
-    logic [LAYER_ET_W-1:0] ecal;
-  } dct_egm_layers_t;
-
-  // Flags of a stored tower
-  typedef struct packed {
-    logic spike;
-    logic fg;
-  } dct_egm_flags_t;
-
   // 3-high column sums of one evaluated row
   typedef struct packed {
     logic [V3_W-1:0] ecal3;

@@ -5,6 +5,7 @@ rtl/dct_trig_pkg.sv
 rtl/dct_lnk_pkg.sv
 rtl/dct_mem_pkg.sv
 rtl/dct_spy_pkg.sv
+rtl/dct_window_pkg.sv
 rtl/dct_egm_pkg.sv
 rtl/dct_cal.sv
 rtl/dct_cal_layer.sv
@@ -15,7 +16,6 @@ rtl/dct_cordic.sv
 rtl/dct_egm.sv
 rtl/dct_egm_cand.sv
 rtl/dct_egm_column.sv
-rtl/dct_egm_store.sv
 rtl/dct_jet.sv
 rtl/dct_jet_calib.sv
 rtl/dct_jet_pileup.sv
@@ -35,15 +35,18 @@ rtl/dct_mon.sv
 rtl/dct_mon_counter.sv
 rtl/dct_mon_events.sv
 rtl/dct_out.sv
+rtl/dct_row_store.sv
 rtl/dct_rs_dec.sv
 rtl/dct_rs_enc.sv
 rtl/dct_rs_update.sv
 rtl/dct_rst_sync.sv
+rtl/dct_seed_test.sv
 rtl/dct_sram_sp.sv
 rtl/dct_spy.sv
 rtl/dct_spy_ctrl.sv
 rtl/dct_spy_ring.sv
 rtl/dct_srt.sv
 rtl/dct_srt_net.sv
+rtl/dct_step_sequence.sv
 rtl/dct_sum.sv
 rtl/dct_top.sv

@@ -9,7 +9,7 @@ module dct_egm_chk
     input logic clk,
     input logic rst_n,
     input logic cal_all_row_valid,
-    input logic [2:0] cal_all_row_index,
+    input logic [ROW_GROUP_W-1:0] cal_all_row_index,
     input logic egm_srt_valid,
     input dct_eg_cand_t [EG_SLOTS-1:0] egm_srt_cands
 );
@@ -17,10 +17,10 @@ module dct_egm_chk
   // Rows come as eight in a row, in order
   a_row_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cal_all_row_valid && (cal_all_row_index != 3'd7)) |=>
+      (cal_all_row_valid && (cal_all_row_index != LAST_ROW_GROUP)) |=>
       (cal_all_row_valid && (cal_all_row_index == $past(
       cal_all_row_index
-  ) + 3'd1)));
+  ) + ROW_GROUP_W'(1))));
 
   // One result per crossing at most
   a_valid_spacing :

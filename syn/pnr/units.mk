@@ -9,15 +9,15 @@ PNR_UNITS := \
   dct_lnk_align:dct_lnk_align:LANES=16 \
   dct_lnk_lane0:dct_lnk_lane:LANE_ID=0 \
   dct_cfg:dct_cfg:CORE=8/EGM_EN=1/SPY_EN=1 \
-  dct_egm_glue:dct_egm:CORE=8:dct_egm_store/dct_egm_column/dct_egm_cand \
-  dct_egm_store_first:dct_egm_store:CORE=8/COLS=3/FIRST_COL=2 \
-  dct_egm_store_last:dct_egm_store:CORE=8/COLS=3/FIRST_COL=11 \
+  dct_egm_glue:dct_egm:CORE=8:dct_row_store/dct_egm_column/dct_egm_cand \
+  dct_egm_store_first:dct_row_store:CORE=8/COLS=3/FIRST_COL=2 \
+  dct_egm_store_last:dct_row_store:CORE=8/COLS=3/FIRST_COL=11 \
   dct_jet_glue:dct_jet:CORE=8:dct_jet_strip/dct_jet_seed/dct_jet_pileup/dct_jet_calib \
   dct_mem_glue:dct_mem:CORE=8:dct_mem_slice/dct_mem_maint \
   dct_mon:dct_mon:CORE=8 \
   dct_mem_slice_jet:dct_mem_slice:ROWS=32/TABLE_JET=1 \
   dct_mem_slice_cal:dct_mem_slice:ROWS=8/TABLE_JET=0 \
-  dct_egm_store:dct_egm_store:CORE=8/COLS=3 \
+  dct_egm_store:dct_row_store:CORE=8/COLS=3 \
   dct_lnk_glue:dct_lnk:CORE=8:dct_lnk_lane/dct_lnk_align/dct_lnk_timing/dct_lnk_store \
   dct_jet_strip_max:dct_jet_strip_line:CORE=8/ENTRY_W=88/WINDOW_ROWS=10/FIRST_ROW=0 \
   dct_jet_calib:dct_jet_calib:CORE=8 \
