@@ -5,6 +5,7 @@ rtl/dct_trig_pkg.sv
 rtl/dct_lnk_pkg.sv
 rtl/dct_mem_pkg.sv
 rtl/dct_window_pkg.sv
+rtl/dct_tau_pkg.sv
 rtl/dct_cal.sv
 rtl/dct_cal_layer.sv
 rtl/dct_cfg.sv
@@ -41,4 +42,7 @@ rtl/dct_srt.sv
 rtl/dct_srt_net.sv
 rtl/dct_step_sequence.sv
 rtl/dct_sum.sv
+rtl/dct_tau.sv
+rtl/dct_tau_cand.sv
+rtl/dct_tau_column.sv
 rtl/dct_top.sv

@@ -1,0 +1,175 @@
+// Stages 2 and 3 of the tau finder. Stage 2 adds the column sums of stage 1
+// into the 7x7 window sum W and the cluster C around every core tower, forming
+// C with the N and with the S strip side by side and keeping the larger strip's
+// (N on a tie). Stage 3 applies the isolation test with the parameters of the
+// crossing's bank and saturates ET. The ratio test I * 128 <= C * ratio is
+// taken as W * 128 <= C * (128 + ratio), so it does not wait for I = W - C.
+
+module dct_tau_cand
+  import dct_pkg::*;
+  import dct_window_pkg::*;
+  import dct_tau_pkg::*;
+#(
+    parameter int CORE = 16,
+    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int WINDOW_COLS = CORE + 2 * TAU_ISO_REACH,
+    localparam int CLUSTER_COLS = CORE + 2 * TAU_ETA_REACH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input dct_params_t [1:0] cfg_all_params,
+
+    input logic [ROWS_PER_STEP-1:0][WINDOW_COLS-1:0][TAU_COLUMN7_W-1:0] column_cand_column7_s1,
+    input logic [ROWS_PER_STEP-1:0][CLUSTER_COLS-1:0][TAU_COLUMN3_W-1:0] column_cand_column3_s1,
+    input logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] column_cand_north_s1,
+    input logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] column_cand_south_s1,
+    input logic [ROWS_PER_STEP-1:0][CORE-1:0] column_cand_seed_s1,
+    input logic column_cand_valid_s1,
+    input logic [STEP_W-1:0] column_cand_step_s1,
+    input logic column_cand_tag_s1,
+
+    output dct_tau_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cand_tau_cands_s3,
+    output logic cand_tau_valid_s3,
+    output logic [STEP_W-1:0] cand_tau_step_s3
+);
+
+  // Sums of one core tower
+  typedef struct packed {
+    logic seed;
+    logic side;
+    logic [TAU_CLUSTER_W-1:0] cluster;
+    logic [TAU_WINDOW_W-1:0] window;
+  } window_sum_t;
+
+  logic [ROWS_PER_STEP-1:0][WINDOW_COLS-1:0][TAU_COLUMN7_W-1:0] column7_s1;
+  logic [ROWS_PER_STEP-1:0][CLUSTER_COLS-1:0][TAU_COLUMN3_W-1:0] column3_s1;
+  logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] north_s1;
+  logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] south_s1;
+  logic [ROWS_PER_STEP-1:0][CORE-1:0] seed_s1;
+  logic step_valid_s1;
+  logic [STEP_W-1:0] step_index_s1;
+  logic step_tag_s1;
+
+  assign column7_s1 = column_cand_column7_s1;
+  assign column3_s1 = column_cand_column3_s1;
+  assign north_s1 = column_cand_north_s1;
+  assign south_s1 = column_cand_south_s1;
+  assign seed_s1 = column_cand_seed_s1;
+  assign step_valid_s1 = column_cand_valid_s1;
+  assign step_index_s1 = column_cand_step_s1;
+  assign step_tag_s1 = column_cand_tag_s1;
+
+  // Stage 2: window sum, cluster and side
+  window_sum_t [ROWS_PER_STEP-1:0][CORE-1:0] window_s2;
+  logic step_valid_s2;
+  logic [STEP_W-1:0] step_index_s2;
+  logic [TAU_SCALE_W-1:0] iso_scale_s2;
+  logic [TAU_FLOOR_W-1:0] iso_floor_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_s2 <= 1'b0;
+      step_index_s2 <= '0;
+    end else if (step_valid_s1 || step_valid_s2) begin
+      step_valid_s2 <= step_valid_s1;
+      if (step_valid_s1) begin
+        step_index_s2 <= step_index_s1;
+      end
+    end
+  end
+
+  // Isolation parameters of the crossing's bank
+  always_ff @(posedge clk) begin
+    if (step_valid_s1) begin
+      iso_scale_s2 <= TAU_SCALE_W'(1 << RATIO_FRAC) +
+          TAU_SCALE_W'(cfg_all_params[step_tag_s1].tau_iso_ratio);
+      iso_floor_s2 <= cfg_all_params[step_tag_s1].tau_iso_floor;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid_s1) begin
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+          window_s2[row][core_eta] <= window_sum(
+              column7_s1[row][core_eta+:TAU_ISO_SPAN],
+              column3_s1[row][core_eta+:TAU_ETA_SPAN],
+              north_s1[row][core_eta],
+              south_s1[row][core_eta],
+              seed_s1[row][core_eta]
+          );
+        end
+      end
+    end
+  end
+
+  function automatic window_sum_t window_sum(
+      input logic [TAU_ISO_SPAN-1:0][TAU_COLUMN7_W-1:0] column7,
+      input logic [TAU_ETA_SPAN-1:0][TAU_COLUMN3_W-1:0] column3,
+      input logic [TAU_STRIP_W-1:0] north, input logic [TAU_STRIP_W-1:0] south, input logic seed);
+    window_sum_t result;
+    logic [TAU_CLUSTER_W-1:0] cluster_north;
+    logic [TAU_CLUSTER_W-1:0] cluster_south;
+    cluster_north = TAU_CLUSTER_W'(column3[0]) + TAU_CLUSTER_W'(column3[1]) +
+        TAU_CLUSTER_W'(column3[2]) + TAU_CLUSTER_W'(north);
+    cluster_south = TAU_CLUSTER_W'(column3[0]) + TAU_CLUSTER_W'(column3[1]) +
+        TAU_CLUSTER_W'(column3[2]) + TAU_CLUSTER_W'(south);
+    result.seed = seed;
+    result.side = north >= south;
+    result.cluster = result.side ? cluster_north : cluster_south;
+    result.window = TAU_WINDOW_W'(column7[0]) + TAU_WINDOW_W'(column7[1]) +
+        TAU_WINDOW_W'(column7[2]) + TAU_WINDOW_W'(column7[3]) + TAU_WINDOW_W'(column7[4]) +
+        TAU_WINDOW_W'(column7[5]) + TAU_WINDOW_W'(column7[6]);
+    return result;
+  endfunction
+
+  // Stage 3: isolation and ET
+  dct_tau_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cand_s3;
+  logic step_valid_s3;
+  logic [STEP_W-1:0] step_index_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_s3 <= 1'b0;
+      step_index_s3 <= '0;
+    end else if (step_valid_s2 || step_valid_s3) begin
+      step_valid_s3 <= step_valid_s2;
+      if (step_valid_s2) begin
+        step_index_s3 <= step_index_s2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid_s2) begin
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+          cand_s3[row][core_eta] <= candidate(window_s2[row][core_eta], iso_scale_s2, iso_floor_s2);
+        end
+      end
+    end
+  end
+
+  function automatic dct_tau_result_t candidate(input window_sum_t sums,
+                                                input logic [TAU_SCALE_W-1:0] iso_scale,
+                                                input logic [TAU_FLOOR_W-1:0] iso_floor);
+    dct_tau_result_t result;
+    logic [TAU_ISO_W-1:0] isolation;
+    logic [TAU_PRODUCT_W-1:0] window_scaled;
+    logic [TAU_PRODUCT_W-1:0] cluster_scaled;
+    isolation = sums.window - TAU_ISO_W'(sums.cluster);
+    window_scaled = TAU_PRODUCT_W'(sums.window) << RATIO_FRAC;
+    cluster_scaled = TAU_PRODUCT_W'(sums.cluster) * TAU_PRODUCT_W'(iso_scale);
+    result.valid = sums.seed;
+    result.side = sums.side;
+    result.iso = (isolation <= TAU_ISO_W'(iso_floor)) || (window_scaled <= cluster_scaled);
+    result.et = (sums.cluster > TAU_CLUSTER_W'(TAU_ET_MAX)) ? TAU_ET_MAX : TAU_ET_W'(sums.cluster);
+    return result;
+  endfunction
+
+  assign cand_tau_cands_s3 = cand_s3;
+  assign cand_tau_valid_s3 = step_valid_s3;
+  assign cand_tau_step_s3  = step_index_s3;
+
+endmodule
