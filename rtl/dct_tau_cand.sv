@@ -34,14 +34,6 @@ module dct_tau_cand
     output logic [STEP_W-1:0] cand_tau_step_s3
 );
 
-  // Sums of one core tower
-  typedef struct packed {
-    logic seed;
-    logic side;
-    logic [TAU_CLUSTER_W-1:0] cluster;
-    logic [TAU_WINDOW_W-1:0] window;
-  } window_sum_t;
-
   logic [ROWS_PER_STEP-1:0][WINDOW_COLS-1:0][TAU_COLUMN7_W-1:0] column7_s1;
   logic [ROWS_PER_STEP-1:0][CLUSTER_COLS-1:0][TAU_COLUMN3_W-1:0] column3_s1;
   logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] north_s1;
@@ -61,7 +53,7 @@ module dct_tau_cand
   assign step_tag_s1 = column_cand_tag_s1;
 
   // Stage 2: window sum, cluster and side
-  window_sum_t [ROWS_PER_STEP-1:0][CORE-1:0] window_s2;
+  dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] window_s2;
   logic step_valid_s2;
   logic [STEP_W-1:0] step_index_s2;
   logic [TAU_SCALE_W-1:0] iso_scale_s2;
@@ -104,11 +96,11 @@ module dct_tau_cand
     end
   end
 
-  function automatic window_sum_t window_sum(
+  function automatic dct_tau_sums_t window_sum(
       input logic [TAU_ISO_SPAN-1:0][TAU_COLUMN7_W-1:0] column7,
       input logic [TAU_ETA_SPAN-1:0][TAU_COLUMN3_W-1:0] column3,
       input logic [TAU_STRIP_W-1:0] north, input logic [TAU_STRIP_W-1:0] south, input logic seed);
-    window_sum_t result;
+    dct_tau_sums_t result;
     logic [TAU_CLUSTER_W-1:0] cluster_north;
     logic [TAU_CLUSTER_W-1:0] cluster_south;
     cluster_north = TAU_CLUSTER_W'(column3[0]) + TAU_CLUSTER_W'(column3[1]) +
@@ -151,7 +143,7 @@ module dct_tau_cand
     end
   end
 
-  function automatic dct_tau_result_t candidate(input window_sum_t sums,
+  function automatic dct_tau_result_t candidate(input dct_tau_sums_t sums,
                                                 input logic [TAU_SCALE_W-1:0] iso_scale,
                                                 input logic [TAU_FLOOR_W-1:0] iso_floor);
     dct_tau_result_t result;

@@ -19,6 +19,14 @@ package dct_tau_pkg;
 
   localparam logic [TAU_ET_W-1:0] TAU_ET_MAX = '1;
 
+  // Sums of one core tower after stage 2
+  typedef struct packed {
+    logic seed;
+    logic side;
+    logic [TAU_CLUSTER_W-1:0] cluster;
+    logic [TAU_WINDOW_W-1:0] window;
+  } dct_tau_sums_t;
+
   // Candidate of one core tower, before it gets its slot
   typedef struct packed {
     logic valid;

@@ -266,6 +266,14 @@ module dct_tau_tb;
     x = new_crossing(1'b1);
     for (int p = 0; p < GRID; p++) for (int e = 0; e < GRID; e++) total[x][p][e] = T_MAX;
 
+    // C of 16383 and 16384, the last value kept and the first saturated
+    for (int above = 0; above < 2; above++) begin
+      x = new_crossing(1'b0);
+      for (int dp = -1; dp <= 1; dp++) for (int de = -1; de <= 1; de++) put(x, 4 + de, 4 + dp, 1700);
+      put(x, 4, 4, 2000);
+      put(x, 4, 6, 783 + above);
+    end
+
     // Seeds on every core edge and corner, with the window reaching the grid edge
     for (int corner = 0; corner < 4; corner++) begin
       x = new_crossing(1'(corner));

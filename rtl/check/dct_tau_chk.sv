@@ -1,0 +1,187 @@
+// Interface and schedule checks of dct_tau
+
+module dct_tau_chk
+  import dct_pkg::*;
+  import dct_window_pkg::*;
+  import dct_tau_pkg::*;
+#(
+    parameter int CORE = 16,
+    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int TAU_SLOTS = CORE * CORE / 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic cal_all_row_valid,
+    input logic [ROW_GROUP_W-1:0] cal_all_row_index,
+    input logic step_active_s0,
+    input logic [STEP_W-1:0] step_index_s0,
+    input dct_xing_t step_xing,
+
+    input logic step_valid_s2,
+    input dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] sums_s2,
+    input logic step_valid_s3,
+    input logic [STEP_W-1:0] step_index_s3,
+    input dct_tau_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cands_s3,
+
+    input logic tau_srt_valid,
+    input dct_tau_cand_t [TAU_SLOTS-1:0] tau_srt_cands
+);
+
+  localparam logic [ROW_GROUP_W-1:0] FIRST_STEP_GROUP = ROW_GROUP_W'(first_step_group(CORE));
+
+  logic first_step_group_seen;
+  logic last_step_s0;
+
+  assign first_step_group_seen = cal_all_row_valid && (cal_all_row_index == FIRST_STEP_GROUP);
+  assign last_step_s0 = step_active_s0 && (step_index_s0 == LAST_STEP);
+
+  // Steps start in the cycle after the first step group, as in dct_egm
+  a_step_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_step_group_seen |=> step_active_s0 && (step_index_s0 == '0));
+
+  a_step_start_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step_active_s0 && (step_index_s0 == '0)) |-> $past(
+      first_step_group_seen
+  ));
+
+  // Eight consecutive steps
+  a_step_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step_active_s0 && (step_index_s0 != LAST_STEP)) |=>
+      step_active_s0 && (step_index_s0 == $past(
+      step_index_s0
+  ) + STEP_W'(1)));
+
+  a_step_end :
+  assert property (@(posedge clk) disable iff (!rst_n) last_step_s0 |=> !step_active_s0);
+
+  // The strobe comes a fixed count after the last step, once per crossing
+  a_strobe_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (last_step_s0 && step_xing.valid) |-> ##RESULT_STAGES tau_srt_valid);
+
+  a_strobe_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |-> $past(
+      last_step_s0, RESULT_STAGES
+  ));
+
+  a_strobe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |=> !tau_srt_valid [* 8]);
+
+  // ET is C saturated at 16383
+  logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_CLUSTER_W-1:0] cluster_s3;
+
+  always_ff @(posedge clk) begin
+    if (step_valid_s2) begin
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+          cluster_s3[row][core_eta] <= sums_s2[row][core_eta].cluster;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && step_valid_s3) begin
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+          if (cands_s3[row][core_eta].valid) begin
+            a_et_saturated :
+            assert (32'(cands_s3[row][core_eta].et) ==
+                    ((32'(cluster_s3[row][core_eta]) > 32'(TAU_ET_MAX)) ?
+                         32'(TAU_ET_MAX) : 32'(cluster_s3[row][core_eta])));
+          end
+        end
+      end
+    end
+  end
+
+  // Seeds of the crossing, complete in the cycle after the last step
+  logic [CORE-1:0][CORE-1:0] seed_map_q;
+  logic seed_map_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_map_q <= '0;
+    end else if (step_valid_s3) begin
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+          seed_map_q[ROWS_PER_STEP*int'(step_index_s3)+row][core_eta] <=
+              cands_s3[row][core_eta].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_map_done_q <= 1'b0;
+    end else if (step_valid_s3 || seed_map_done_q) begin
+      seed_map_done_q <= step_valid_s3 && (step_index_s3 == LAST_STEP);
+    end
+  end
+
+  // At most one seed per 2x2 block, and no seed inside another's footprint
+  always_comb begin
+    if (rst_n && seed_map_done_q) begin
+      for (int phi = 0; phi < CORE; phi += 2) begin
+        for (int eta = 0; eta < CORE; eta += 2) begin
+          a_one_seed_per_block :
+          assert (32'(seed_map_q[phi][eta]) + 32'(seed_map_q[phi][eta+1]) +
+                  32'(seed_map_q[phi+1][eta]) + 32'(seed_map_q[phi+1][eta+1]) <= 1);
+        end
+      end
+      for (int phi = 0; phi < CORE; phi++) begin
+        for (int eta = 0; eta < CORE; eta++) begin
+          for (int dp = 0; dp <= TAU_PHI_REACH; dp++) begin
+            for (int de = -TAU_ETA_REACH; de <= TAU_ETA_REACH; de++) begin
+              if ((dp > 0 || de > 0) && phi + dp < CORE && eta + de >= 0 && eta + de < CORE) begin
+                a_seeds_apart : assert (!(seed_map_q[phi][eta] && seed_map_q[phi+dp][eta+de]));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Records in range and in the slot of their 2x2 block
+  always_comb begin
+    if (rst_n && tau_srt_valid) begin
+      for (int slot = 0; slot < TAU_SLOTS; slot++) begin
+        if (tau_srt_cands[slot].valid) begin
+          a_record_position :
+          assert (32'(tau_srt_cands[slot].eta) < CORE && 32'(tau_srt_cands[slot].phi) < CORE);
+          a_record_slot :
+          assert ((32'(tau_srt_cands[slot].phi) / 2) * (CORE / 2) +
+                  32'(tau_srt_cands[slot].eta) / 2 == slot);
+          a_record_seed :
+          assert (seed_map_q[int'(tau_srt_cands[slot].phi)][int'(tau_srt_cands[slot].eta)]);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind dct_tau dct_tau_chk #(
+    .CORE(CORE)
+) u_dct_tau_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cal_all_row_valid(cal_all_row_valid),
+    .cal_all_row_index(cal_all_row_index),
+    .step_active_s0(step_active_s0),
+    .step_index_s0(step_index_s0),
+    .step_xing(xing_hold_q),
+    .step_valid_s2(u_cand.step_valid_s2),
+    .sums_s2(u_cand.window_s2),
+    .step_valid_s3(step_valid_s3),
+    .step_index_s3(step_index_s3),
+    .cands_s3(cand_s3),
+    .tau_srt_valid(tau_srt_valid),
+    .tau_srt_cands(tau_srt_cands)
+);
