@@ -128,6 +128,61 @@ package dct_pkg;
   localparam int APB_WORDS_PER_ROW = 7;
   localparam int CHECKSUM_W = 32;
 
+  // Crossing schedule of the units, in cycles after P0 (the CAL read of row group 0).
+  // Row group k leaves dct_cal at P0 + CAL_ROW_DELAY + k.
+  localparam int CAL_ROW_DELAY = MEM_RD_LATENCY + 2;
+  localparam int WINDOW_STEPS = DATA_PHASES;
+  localparam int WINDOW_STAGES = 4;
+  localparam int JET_READ_XING = 3;
+  localparam int JET_CALIB_STAGES = 3;
+  localparam int SUM_JET_DELAY = 15;
+  localparam int SRT_JET_WIRES_MIN = 16;
+  localparam int SRT_JET_LAYERS_PER_STAGE = 2;
+
+  // The e/gamma and tau steps start after this row group. Earlier, a step would read
+  // rows not yet stored, and later, the last steps would read rows that the next
+  // crossing has already overwritten.
+  function automatic int window_start_group(input int core);
+    return (core == CORE_MAX) ? 2 : 4;
+  endfunction
+
+  // egm_srt_valid and tau_srt_valid
+  function automatic int window_done(input int core);
+    return CAL_ROW_DELAY + window_start_group(core) + WINDOW_STEPS + WINDOW_STAGES;
+  endfunction
+
+  // jet_all_valid. Each JET position reads one slot a phase from the phase 0 that comes
+  // JET_READ_XING crossings after P0.
+  function automatic int jet_done(input int core);
+    int slots_per_position;
+    slots_per_position = core * core / 32;
+    return JET_READ_XING * PHASES + slots_per_position - 1 + MEM_RD_LATENCY + JET_CALIB_STAGES;
+  endfunction
+
+  // Register stages of a Batcher odd-even merge sort network
+  function automatic int sort_stages(input int wires, input int layers_per_stage);
+    int log_wires;
+    log_wires = $clog2(wires);
+    return (log_wires * (log_wires + 1) / 2 + layers_per_stage - 1) / layers_per_stage;
+  endfunction
+
+  // The jet network has at least 16 wires, so it is as deep at CORE 8 as at CORE 16
+  function automatic int srt_jet_wires(input int core);
+    int jet_slots;
+    jet_slots = core * core / 16;
+    return (jet_slots > SRT_JET_WIRES_MIN) ? 1 << $clog2(jet_slots) : SRT_JET_WIRES_MIN;
+  endfunction
+
+  // srt_out_valid, one output register after the jet network
+  function automatic int srt_done(input int core);
+    return jet_done(core) + sort_stages(srt_jet_wires(core), SRT_JET_LAYERS_PER_STAGE) + 1;
+  endfunction
+
+  // sum_out_valid
+  function automatic int sum_done(input int core);
+    return jet_done(core) + SUM_JET_DELAY;
+  endfunction
+
   // SRAM instance numbers seen by the upset injector
   localparam int SRAM_ID_CAL_A = 0;
   localparam int SRAM_ID_CAL_B = 32;

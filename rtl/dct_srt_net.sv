@@ -11,7 +11,7 @@ module dct_srt_net #(
     parameter  int LAYERS_PER_STAGE = 2,
     localparam int LOG_N            = $clog2(N),
     localparam int LAYERS           = LOG_N * (LOG_N + 1) / 2,
-    localparam int STAGES           = (LAYERS + LAYERS_PER_STAGE - 1) / LAYERS_PER_STAGE
+    localparam int STAGES           = dct_pkg::sort_stages(N, LAYERS_PER_STAGE)
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
