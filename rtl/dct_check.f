@@ -18,6 +18,7 @@ rtl/check/dct_sram_sp_chk.sv
 rtl/check/dct_srt_chk.sv
 rtl/check/dct_sum_chk.sv
 rtl/check/dct_cover.sv
+rtl/check/dct_top_chk.sv
 rtl/check/dct_spy_chk.sv
 rtl/check/dct_spy_ctrl_chk.sv
 rtl/check/dct_spy_ring_chk.sv

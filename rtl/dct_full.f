@@ -44,6 +44,7 @@ rtl/dct_spy.sv
 rtl/dct_spy_ctrl.sv
 rtl/dct_spy_ring.sv
 rtl/dct_srt.sv
+rtl/dct_srt_list.sv
 rtl/dct_srt_net.sv
 rtl/dct_sum.sv
 rtl/dct_top.sv

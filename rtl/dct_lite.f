@@ -35,6 +35,7 @@ rtl/dct_rs_update.sv
 rtl/dct_rst_sync.sv
 rtl/dct_sram_sp.sv
 rtl/dct_srt.sv
+rtl/dct_srt_list.sv
 rtl/dct_srt_net.sv
 rtl/dct_sum.sv
 rtl/dct_top.sv

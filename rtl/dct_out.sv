@@ -1,14 +1,16 @@
 // Output framer. Every phase 0 of a processed crossing is delayed by exactly 70 cycles
 // to the first word of its two frames, whatever the other units do. On the way we take
 // the sorter results and then the sums at fixed offsets, since each unit holds its
-// result for one crossing only, and 69 cycles after phase 0 we load the header and
-// both payloads. The CRC-16 runs over the words as they leave and is sent as word 8.
+// result for one crossing only, and 69 cycles after phase 0 we load the header, both
+// payloads and the tau words. The CRC-16 runs over the words as they leave and is sent
+// as word 8.
 module dct_out
   import dct_pkg::*;
   import dct_crc_pkg::*;
 #(
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
+    parameter  bit TAU_EN = 1'b1,
     localparam int GRID   = CORE + 2 * HALO,
     localparam int LANES  = GRID * GRID / 16
 ) (
@@ -17,6 +19,7 @@ module dct_out
     input  dct_timing_t                                     lnk_all_timing,
     input  dct_jet_t       [    TOP_N-1:0]                  srt_out_jets,
     input  dct_eg_cand_t   [    TOP_N-1:0]                  srt_out_cands,
+    input  dct_tau_cand_t  [TAU_TOP_N-1:0]                  srt_out_taus,
     input  logic                                            srt_out_valid,
     input  dct_xing_t                                       srt_out_xing,
     input  dct_sums_t                                       sum_out_sums,
@@ -30,25 +33,22 @@ module dct_out
 );
 
   // Cycles after phase 0, which comes two cycles after word 8 at the alignment point.
-  // The sorter holds a crossing from jets + 6 and the sums from jets + 15, nine cycles
-  // each. The jets come at phase 0 + 41 at CORE 16 and phase 0 + 35 at CORE 8, so
-  // each take sits in the middle of its nine-cycle hold.
+  // The sorter and the sums hold each crossing for nine cycles from the cycle that the
+  // crossing schedule gives them, and each take sits in the middle of its hold.
   localparam int PHASE0_AFTER_WORD8 = 2;
-  localparam int JET_READY = (CORE == 16) ? 41 : 35;
-  localparam int SRT_TAKE = JET_READY + 6 + 4;
-  localparam int SUM_TAKE = JET_READY + 15 + 4;
-
-  // The assembled results are copied once more so that they are held until the
-  // frame load even when the sums come early, as they do at CORE 8
-  localparam int COPY_TAKE = 61;
-
+  localparam int SRT_TAKE = srt_done(CORE) + PHASES / 2;
+  localparam int SUM_TAKE = sum_done(CORE) + PHASES / 2;
   localparam int FRAME_LOAD = LATENCY - PHASE0_AFTER_WORD8 - 1;
   localparam int MARKS = FRAME_LOAD;
 
-  // Each take reads the previous register in the cycle it is reloaded at the latest
-  if ((SRT_TAKE + WORDS_PER_XING < SUM_TAKE) || (COPY_TAKE < SUM_TAKE) ||
-      (COPY_TAKE > SUM_TAKE + WORDS_PER_XING) ||
-      (COPY_TAKE + WORDS_PER_XING < FRAME_LOAD)) begin : g_take_error
+  // The assembled results are copied once more so that they are held until the frame
+  // load even when the sums come early, as they do at CORE 8
+  localparam int COPY_EARLIEST = FRAME_LOAD - PHASES + 1;
+  localparam int COPY_TAKE = (SUM_TAKE >= COPY_EARLIEST) ? SUM_TAKE + 1 : COPY_EARLIEST;
+
+  // Each take reads the previous register before it is reloaded
+  if (SUM_TAKE <= SRT_TAKE || SUM_TAKE > SRT_TAKE + PHASES || COPY_TAKE > SUM_TAKE + PHASES ||
+      COPY_TAKE >= FRAME_LOAD) begin : g_take_error
     $error("dct_out: result take points do not chain within one crossing");
   end
 
@@ -59,7 +59,11 @@ module dct_out
   localparam int RECORDS = 8;
   localparam int RECORD_W = $clog2(RECORDS);
   localparam int WORD_W = $clog2(WORDS_PER_XING);
-  localparam logic [WORD_W-1:0] SpareWord = WORD_W'(WORDS_PER_XING - 2);
+  localparam int TAUS_PER_LANE = TAU_TOP_N / OUT_LANES;
+  localparam int HEADER_FLAGS_W = 8;
+  localparam int HEADER_SPARE_W =
+      LANE_WORD_W - SYNC_MARKER_W - 1 - BCN_W - EPOCH_W - ORBIT_W - HEADER_FLAGS_W;
+  localparam logic [WORD_W-1:0] TauWord = WORD_W'(WORDS_PER_XING - 2);
   localparam logic [WORD_W-1:0] CrcWord = WORD_W'(WORDS_PER_XING - 1);
 
   typedef struct packed {
@@ -70,17 +74,11 @@ module dct_out
   typedef struct packed {
     logic [SYNC_MARKER_W-1:0] marker;
     logic bc0;
-    logic [2:0] zero_high;
+    logic [HEADER_SPARE_W-1:0] spare;
     logic [BCN_W-1:0] bcn;
     logic [EPOCH_W-1:0] epoch;
     logic [ORBIT_W-1:0] orbit;
-    logic [1:0] zero_low;
-    logic egm;
-    logic bank;
-    logic lane_bad;
-    logic playback;
-    logic mem_ue;
-    logic configured;
+    logic [HEADER_FLAGS_W-1:0] flags;
   } header_t;
 
   // Lane 0 payload, from bit 383 down
@@ -100,6 +98,12 @@ module dct_out
     logic [TOP_N-1:0][ENTRY_W-1:0] cands;
     logic [LANE_BAD_W-1:0] lane_bad;
   } eg_payload_t;
+
+  // Word 7 of each lane, lower rank in the low bits
+  typedef struct packed {
+    logic [LANE_WORD_W-TAUS_PER_LANE*ENTRY_W-1:0] zero;
+    logic [TAUS_PER_LANE-1:0][ENTRY_W-1:0] taus;
+  } tau_word_t;
 
   // Phase 0 marks
   logic xing_start;
@@ -162,17 +166,19 @@ module dct_out
   typedef struct packed {
     dct_jet_t [TOP_N-1:0] jets;
     dct_eg_cand_t [TOP_N-1:0] cands;
+    dct_tau_cand_t [TAU_TOP_N-1:0] taus;
     dct_xing_t srt_xing;
     dct_sums_t sums;
     logic sum_mem_ue;
   } results_t;
 
-  dct_jet_t     [TOP_N-1:0] out_out_jets;
-  dct_eg_cand_t [TOP_N-1:0] out_out_cands;
-  dct_xing_t                out_out_srt_xing;
-  results_t                 out_out_taken;
-  results_t                 out_out_results;
-  results_t                 results;
+  dct_jet_t      [    TOP_N-1:0] out_out_jets;
+  dct_eg_cand_t  [    TOP_N-1:0] out_out_cands;
+  dct_tau_cand_t [TAU_TOP_N-1:0] out_out_taus;
+  dct_xing_t                     out_out_srt_xing;
+  results_t                      out_out_taken;
+  results_t                      out_out_results;
+  results_t                      results;
 
   always_ff @(posedge clk) begin
     if (srt_take) begin
@@ -182,9 +188,23 @@ module dct_out
     end
   end
 
+  if (TAU_EN) begin : g_tau_take
+    always_ff @(posedge clk) begin
+      if (srt_take) begin
+        out_out_taus <= srt_out_taus;
+      end
+    end
+  end else begin : g_no_tau_take
+    assign out_out_taus = '0;
+
+    logic unused_taus;
+    assign unused_taus = ^srt_out_taus;
+  end
+
   always_comb begin
     results.jets = out_out_jets;
     results.cands = out_out_cands;
+    results.taus = out_out_taus;
     results.srt_xing = out_out_srt_xing;
     results.sums = sum_out_sums;
     results.sum_mem_ue = sum_out_xing.mem_ue;
@@ -228,12 +248,13 @@ module dct_out
     header.bcn = record.bcn;
     header.epoch = cfg_all_params[out_out_results.srt_xing.bank].epoch;
     header.orbit = record.orbit;
-    header.egm = EGM_EN;
-    header.bank = out_out_results.srt_xing.bank;
-    header.lane_bad = |lane_bad_map;
-    header.playback = out_out_results.srt_xing.playback;
-    header.mem_ue = out_out_results.srt_xing.mem_ue || out_out_results.sum_mem_ue;
-    header.configured = cfg_out_configured[out_out_results.srt_xing.bank];
+    header.flags[HDR_TAU] = TAU_EN;
+    header.flags[HDR_EGM] = EGM_EN;
+    header.flags[HDR_BANK] = out_out_results.srt_xing.bank;
+    header.flags[HDR_LANE_BAD] = |lane_bad_map;
+    header.flags[HDR_PLAYBACK] = out_out_results.srt_xing.playback;
+    header.flags[HDR_MEM_UE] = out_out_results.srt_xing.mem_ue || out_out_results.sum_mem_ue;
+    header.flags[HDR_CONFIGURED] = cfg_out_configured[out_out_results.srt_xing.bank];
   end
 
   // Payloads
@@ -270,11 +291,28 @@ module dct_out
     eg_payload.lane_bad = lane_bad_map;
   end
 
+  // Tau words, taus 0 and 1 on lane 0 and taus 2 and 3 on lane 1
+  tau_word_t [OUT_LANES-1:0] tau_words;
+
+  always_comb begin
+    tau_words = '0;
+    for (int lane = 0; lane < OUT_LANES; lane++) begin
+      for (int index = 0; index < TAUS_PER_LANE; index++) begin
+        dct_tau_cand_t tau;
+        tau = out_out_results.taus[lane*TAUS_PER_LANE+index];
+        if (tau.valid) begin
+          tau_words[lane].taus[index] = {tau.side, tau.iso, tau.phi, tau.eta, tau.et};
+        end
+      end
+    end
+  end
+
   // Frame sequencer
-  logic                                                     out_out_busy;
-  logic [   WORD_W-1:0]                                     out_out_word;
-  logic [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_WORD_W-1:0] out_out_payload;
-  logic [OUT_LANES-1:0][      CRC16_W-1:0]                  out_out_crc;
+  logic                                                          out_out_busy;
+  logic      [   WORD_W-1:0]                                     out_out_word;
+  logic      [OUT_LANES-1:0][PAYLOAD_WORDS-1:0][LANE_WORD_W-1:0] out_out_payload;
+  tau_word_t [OUT_LANES-1:0]                                     out_out_tau_words;
+  logic      [OUT_LANES-1:0][      CRC16_W-1:0]                  out_out_crc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,6 +331,19 @@ module dct_out
     end
   end
 
+  if (TAU_EN) begin : g_tau_word
+    always_ff @(posedge clk) begin
+      if (frame_load) begin
+        out_out_tau_words <= tau_words;
+      end
+    end
+  end else begin : g_no_tau_word
+    assign out_out_tau_words = '0;
+
+    logic unused_tau_words;
+    assign unused_tau_words = ^tau_words;
+  end
+
   // Next word on each lane and the CRC after it
   logic [OUT_LANES-1:0][LANE_WORD_W-1:0] word_next;
   logic [OUT_LANES-1:0][    CRC16_W-1:0] crc_next;
@@ -305,6 +356,9 @@ module dct_out
           word_next[lane] = out_out_payload[lane][word];
         end
       end
+      if (out_out_busy && (out_out_word == TauWord)) begin
+        word_next[lane] = out_out_tau_words[lane];
+      end
       if (out_out_busy && (out_out_word == CrcWord)) begin
         word_next[lane] = LANE_WORD_W'(out_out_crc[lane]);
       end
@@ -316,7 +370,7 @@ module dct_out
   end
 
   always_ff @(posedge clk) begin
-    if (frame_load || (out_out_busy && (out_out_word <= SpareWord))) begin
+    if (frame_load || (out_out_busy && (out_out_word < CrcWord))) begin
       out_out_crc <= crc_next;
     end
   end
@@ -338,8 +392,8 @@ module dct_out
     if (!rst_n) begin
       event_q <= '0;
     end else if (frame_load || (event_q != '0)) begin
-      event_q.mem_ue   <= frame_load && header.mem_ue;
-      event_q.lane_bad <= frame_load && header.lane_bad;
+      event_q.mem_ue   <= frame_load && header.flags[HDR_MEM_UE];
+      event_q.lane_bad <= frame_load && header.flags[HDR_LANE_BAD];
     end
   end
 

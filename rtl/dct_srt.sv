@@ -1,56 +1,46 @@
-// Top-12 sorter. Jets go through a pipelined sorting network keyed by valid, ET and the
-// inverted slot number, so the order is total and equal ET goes to the lower slot. The
-// e/gamma slots are taken in eight chunks of ascending slot number while dct_egm holds
-// them, each chunk is sorted by a small network and merged into a running top-12 list.
-// The finished list waits a fixed number of crossings and joins the jet list of the
-// same crossing on the way out, because both finders run on the same fixed schedule.
+// Sorter of the output lists. Jets go through a pipelined sorting network keyed by
+// valid, ET and the inverted slot number, so the order is total and equal ET goes to the
+// lower slot. The e/gamma and tau slots are read in chunks while their finders hold
+// them, and each list is merged from the chunks by its own dct_srt_list. Both finders
+// run on the same fixed schedule as the jets, so each list waits a fixed number of
+// crossings and joins the jet list of the same crossing on the way out.
 module dct_srt
   import dct_pkg::*;
 #(
     parameter  int CORE      = 16,
     parameter  bit EGM_EN    = 1'b1,
+    parameter  bit TAU_EN    = 1'b1,
     localparam int EG_SLOTS  = CORE * CORE / 4,
+    localparam int TAU_SLOTS = CORE * CORE / 4,
     localparam int JET_SLOTS = CORE * CORE / 16
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  dct_eg_cand_t [ EG_SLOTS-1:0] egm_srt_cands,
-    input  logic                         egm_srt_valid,
-    input  dct_xing_t                    egm_srt_xing,
-    input  dct_jet_t     [JET_SLOTS-1:0] jet_all_jets,
-    input  logic                         jet_all_valid,
-    input  dct_xing_t                    jet_all_xing,
-    output dct_jet_t     [    TOP_N-1:0] srt_out_jets,
-    output dct_eg_cand_t [    TOP_N-1:0] srt_out_cands,
-    output logic                         srt_out_valid,
-    output dct_xing_t                    srt_out_xing
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  dct_eg_cand_t  [ EG_SLOTS-1:0] egm_srt_cands,
+    input  logic                          egm_srt_valid,
+    input  dct_xing_t                     egm_srt_xing,
+    input  dct_tau_cand_t [TAU_SLOTS-1:0] tau_srt_cands,
+    input  logic                          tau_srt_valid,
+    input  dct_xing_t                     tau_srt_xing,
+    input  dct_jet_t      [JET_SLOTS-1:0] jet_all_jets,
+    input  logic                          jet_all_valid,
+    input  dct_xing_t                     jet_all_xing,
+    output dct_jet_t      [    TOP_N-1:0] srt_out_jets,
+    output dct_eg_cand_t  [    TOP_N-1:0] srt_out_cands,
+    output dct_tau_cand_t [TAU_TOP_N-1:0] srt_out_taus,
+    output logic                          srt_out_valid,
+    output dct_xing_t                     srt_out_xing
 );
 
-  // The jet network has at least 16 wires, so its latency is the same for CORE 8
-  localparam int JET_N = (JET_SLOTS > 16) ? 1 << $clog2(JET_SLOTS) : 16;
+  localparam int JET_N = srt_jet_wires(CORE);
   localparam int JET_SLOT_W = $clog2(JET_N);
   localparam int JET_OUTPUTS = (JET_N < TOP_N) ? JET_N : TOP_N;
-  localparam int JET_LOG_N = $clog2(JET_N);
-  localparam int JET_STAGES = (JET_LOG_N * (JET_LOG_N + 1) / 2 + 1) / 2;
+  localparam int JET_STAGES = sort_stages(JET_N, SRT_JET_LAYERS_PER_STAGE);
 
-  // e/gamma chunks, eight per crossing
-  localparam int EG_CHUNKS = 8;
-  localparam int EG_CHUNK_W = $clog2(EG_CHUNKS);
-  localparam int EG_CHUNK = EG_SLOTS / EG_CHUNKS;
-  localparam int EG_LOG_N = $clog2(EG_CHUNK);
-  localparam int EG_RANK_W = (EG_CHUNK > 1) ? EG_LOG_N : 1;
-  localparam int EG_LAYERS_PER_STAGE = 3;
-  localparam int EG_STAGES =
-      (EG_LOG_N * (EG_LOG_N + 1) / 2 + EG_LAYERS_PER_STAGE - 1) / EG_LAYERS_PER_STAGE;
-
-  // egm_srt_valid to jet_all_valid of the same crossing, set by the schedules of dct_egm
-  // and dct_jet. The checker asserts it, so a schedule change shows up there.
-  localparam int EG_JET_SKEW = (CORE == 16) ? 21 : 13;
-
-  // The list is complete EG_DONE cycles after egm_srt_valid and is read with the jet
-  // list, so it waits in EG_HOLDS registers that each keep it for one crossing.
-  localparam int EG_DONE = EG_CHUNKS + EG_STAGES;
-  localparam int EG_HOLDS = (EG_JET_SKEW + JET_STAGES - EG_DONE - 1) / PHASES + 1;
+  // Cycles from the finder strobe to jet_all_valid of the same crossing, and to the
+  // load of the output registers. The checker asserts the first.
+  localparam int WINDOW_JET_SKEW = jet_done(CORE) - window_done(CORE);
+  localparam int LIST_READ = WINDOW_JET_SKEW + JET_STAGES;
 
   typedef struct packed {
     logic valid;
@@ -60,27 +50,7 @@ module dct_srt
     logic [CORE_ETA_W-1:0] eta;
   } jet_entry_t;
 
-  typedef struct packed {
-    logic valid;
-    logic [EG_ET_W-1:0] et;
-    logic [EG_RANK_W-1:0] slot_rank;
-    logic fg;
-    logic iso;
-    logic [CORE_PHI_W-1:0] phi;
-    logic [CORE_ETA_W-1:0] eta;
-  } eg_entry_t;
-
-  typedef struct packed {
-    logic first;
-    logic last;
-  } eg_tag_t;
-
   localparam int JET_KEY_W = 1 + JET_ET_W + JET_SLOT_W;
-  localparam int EG_KEY_W = 1 + EG_ET_W + EG_RANK_W;
-
-  if (EG_JET_SKEW + JET_STAGES <= EG_DONE) begin : g_schedule_error
-    $error("dct_srt: the e/gamma list must be complete before the jet list");
-  end
 
   // Jet network
   jet_entry_t [JET_N-1:0] jet_entries;
@@ -103,11 +73,12 @@ module dct_srt
   dct_xing_t                    net_srt_jet_xing;
 
   dct_srt_net #(
-      .N      (JET_N),
-      .ENTRY_W($bits(jet_entry_t)),
-      .KEY_W  (JET_KEY_W),
-      .OUTPUTS(JET_OUTPUTS),
-      .TAG_W  ($bits(dct_xing_t))
+      .N               (JET_N),
+      .ENTRY_W         ($bits(jet_entry_t)),
+      .KEY_W           (JET_KEY_W),
+      .OUTPUTS         (JET_OUTPUTS),
+      .TAG_W           ($bits(dct_xing_t)),
+      .LAYERS_PER_STAGE(SRT_JET_LAYERS_PER_STAGE)
   ) u_net_jet (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -138,189 +109,128 @@ module dct_srt
   dct_eg_cand_t [TOP_N-1:0] eg_list;
 
   if (EGM_EN) begin : g_egm
-    // Chunk sequence, started by the hand-off of dct_egm
-    logic                  srt_srt_chunk_active;
-    logic [EG_CHUNK_W-1:0] srt_srt_chunk_index;
-    logic                  chunk_read;
-    logic [EG_CHUNK_W-1:0] chunk_index;
+    typedef struct packed {
+      logic valid;
+      logic [EG_ET_W-1:0] et;
+      logic fg;
+      logic iso;
+      logic [CORE_PHI_W-1:0] phi;
+      logic [CORE_ETA_W-1:0] eta;
+    } eg_entry_t;
 
-    assign chunk_read  = egm_srt_valid || srt_srt_chunk_active;
-    assign chunk_index = egm_srt_valid ? '0 : srt_srt_chunk_index;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        srt_srt_chunk_active <= 1'b0;
-        srt_srt_chunk_index  <= '0;
-      end else if (chunk_read) begin
-        srt_srt_chunk_active <= chunk_index != EG_CHUNK_W'(EG_CHUNKS - 1);
-        srt_srt_chunk_index  <= chunk_index + 1'b1;
-      end
-    end
-
-    // Chunk entries, invalid slots as zero
-    eg_entry_t [EG_CHUNK-1:0] chunk_entries;
+    eg_entry_t [EG_SLOTS-1:0] eg_entries;
+    eg_entry_t [   TOP_N-1:0] list_srt_eg_entries;
 
     always_comb begin
-      for (int entry = 0; entry < EG_CHUNK; entry++) begin
-        dct_eg_cand_t cand;
-        cand = '0;
-        for (int chunk = 0; chunk < EG_CHUNKS; chunk++) begin
-          if (chunk_index == EG_CHUNK_W'(chunk)) begin
-            cand = egm_srt_cands[chunk*EG_CHUNK+entry];
-          end
-        end
-        chunk_entries[entry] = '0;
-        chunk_entries[entry].slot_rank = ~EG_RANK_W'(entry);
-        if (cand.valid) begin
-          chunk_entries[entry].valid = 1'b1;
-          chunk_entries[entry].et = cand.et;
-          chunk_entries[entry].fg = cand.fg;
-          chunk_entries[entry].iso = cand.iso;
-          chunk_entries[entry].phi = cand.phi;
-          chunk_entries[entry].eta = cand.eta;
-        end
+      for (int slot = 0; slot < EG_SLOTS; slot++) begin
+        eg_entries[slot].valid = egm_srt_cands[slot].valid;
+        eg_entries[slot].et = egm_srt_cands[slot].et;
+        eg_entries[slot].fg = egm_srt_cands[slot].fg;
+        eg_entries[slot].iso = egm_srt_cands[slot].iso;
+        eg_entries[slot].phi = egm_srt_cands[slot].phi;
+        eg_entries[slot].eta = egm_srt_cands[slot].eta;
       end
     end
 
-    logic                     srt_net_chunk_valid_s0;
-    eg_entry_t [EG_CHUNK-1:0] srt_net_chunk_s0;
-    eg_tag_t                  srt_net_chunk_tag_s0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        srt_net_chunk_valid_s0 <= 1'b0;
-      end else if (chunk_read || srt_net_chunk_valid_s0) begin
-        srt_net_chunk_valid_s0 <= chunk_read;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (chunk_read) begin
-        srt_net_chunk_s0 <= chunk_entries;
-        srt_net_chunk_tag_s0.first <= chunk_index == '0;
-        srt_net_chunk_tag_s0.last <= chunk_index == EG_CHUNK_W'(EG_CHUNKS - 1);
-      end
-    end
-
-    // Chunk sort
-    logic                     net_srt_eg_valid;
-    eg_entry_t [EG_CHUNK-1:0] net_srt_eg_entries;
-    eg_tag_t                  net_srt_eg_tag;
-
-    dct_srt_net #(
-        .N               (EG_CHUNK),
-        .ENTRY_W         ($bits(eg_entry_t)),
-        .KEY_W           (EG_KEY_W),
-        .OUTPUTS         (EG_CHUNK),
-        .TAG_W           ($bits(eg_tag_t)),
-        .LAYERS_PER_STAGE(EG_LAYERS_PER_STAGE)
-    ) u_net_eg (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .srt_net_valid_s0  (srt_net_chunk_valid_s0),
-        .srt_net_entries_s0(srt_net_chunk_s0),
-        .srt_net_tag_s0    (srt_net_chunk_tag_s0),
-        .net_srt_valid     (net_srt_eg_valid),
-        .net_srt_entries   (net_srt_eg_entries),
-        .net_srt_tag       (net_srt_eg_tag)
+    dct_srt_list #(
+        .FINDER_SLOTS(EG_SLOTS),
+        .LENGTH      (TOP_N),
+        .ENTRY_W     ($bits(eg_entry_t)),
+        .KEY_W       (1 + EG_ET_W),
+        .READ_DELAY  (LIST_READ)
+    ) u_list_eg (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .srt_list_entries(eg_entries),
+        .srt_list_valid  (egm_srt_valid),
+        .list_srt_entries(list_srt_eg_entries)
     );
 
-    // Merge into the running list. Every list entry comes from a lower slot than every
-    // chunk entry, so ties go to the list and the keys compare valid and ET only. Both
-    // sides are sorted, so an entry moves down by the number of entries of the other
-    // side ahead of it, and that number is where a thermometer code steps.
-    dct_eg_cand_t [   TOP_N-1:0]               srt_srt_run_list;
-    dct_eg_cand_t [   TOP_N-1:0]               run_list;
-    dct_eg_cand_t [EG_CHUNK-1:0]               chunk_list;
-    logic         [   TOP_N-1:0][EG_CHUNK-1:0] chunk_ahead;
-    dct_eg_cand_t [   TOP_N-1:0]               merged_list;
-
-    assign run_list = net_srt_eg_tag.first ? '0 : srt_srt_run_list;
-
     always_comb begin
-      for (int entry = 0; entry < EG_CHUNK; entry++) begin
-        chunk_list[entry].valid = net_srt_eg_entries[entry].valid;
-        chunk_list[entry].fg = net_srt_eg_entries[entry].fg;
-        chunk_list[entry].iso = net_srt_eg_entries[entry].iso;
-        chunk_list[entry].phi = net_srt_eg_entries[entry].phi;
-        chunk_list[entry].eta = net_srt_eg_entries[entry].eta;
-        chunk_list[entry].et = net_srt_eg_entries[entry].et;
-      end
       for (int rank = 0; rank < TOP_N; rank++) begin
-        for (int entry = 0; entry < EG_CHUNK; entry++) begin
-          chunk_ahead[rank][entry] = {chunk_list[entry].valid, chunk_list[entry].et} >
-              {run_list[rank].valid, run_list[rank].et};
-        end
+        eg_list[rank].valid = list_srt_eg_entries[rank].valid;
+        eg_list[rank].fg = list_srt_eg_entries[rank].fg;
+        eg_list[rank].iso = list_srt_eg_entries[rank].iso;
+        eg_list[rank].phi = list_srt_eg_entries[rank].phi;
+        eg_list[rank].eta = list_srt_eg_entries[rank].eta;
+        eg_list[rank].et = list_srt_eg_entries[rank].et;
       end
     end
-
-    always_comb begin
-      merged_list = '0;
-      for (int rank = 0; rank < TOP_N; rank++) begin
-        for (int index = 0; index <= rank; index++) begin
-          int ahead;
-          ahead = rank - index;
-          if (ahead <= EG_CHUNK && (ahead == 0 || chunk_ahead[index][ahead-1]) &&
-              (ahead == EG_CHUNK || !chunk_ahead[index][ahead])) begin
-            merged_list[rank] = merged_list[rank] | run_list[index];
-          end
-          if (index < EG_CHUNK && (ahead == 0 || !chunk_ahead[ahead-1][index]) &&
-              chunk_ahead[ahead][index]) begin
-            merged_list[rank] = merged_list[rank] | chunk_list[index];
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (net_srt_eg_valid) begin
-        srt_srt_run_list <= merged_list;
-      end
-    end
-
-    // Fixed delay to the jet list
-    logic                                   list_done;
-    dct_eg_cand_t [EG_HOLDS-1:0][TOP_N-1:0] srt_srt_held_list;
-
-    assign list_done = net_srt_eg_valid && net_srt_eg_tag.last;
-
-    always_ff @(posedge clk) begin
-      if (list_done) begin
-        srt_srt_held_list[0] <= merged_list;
-      end
-    end
-
-    if (EG_HOLDS > 1) begin : g_hold
-      localparam int DONE_PIPE = PHASES * (EG_HOLDS - 1);
-
-      logic [DONE_PIPE-1:0] srt_srt_done_pipe;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          srt_srt_done_pipe <= '0;
-        end else if (list_done || (srt_srt_done_pipe != '0)) begin
-          srt_srt_done_pipe <= {srt_srt_done_pipe[DONE_PIPE-2:0], list_done};
-        end
-      end
-
-      for (genvar hold = 1; hold < EG_HOLDS; hold++) begin : g_stage
-        always_ff @(posedge clk) begin
-          if (srt_srt_done_pipe[PHASES*hold-1]) begin
-            srt_srt_held_list[hold] <= srt_srt_held_list[hold-1];
-          end
-        end
-      end
-    end
-
-    assign eg_list = srt_srt_held_list[EG_HOLDS-1];
 
     logic unused_eg_inputs;
-    assign unused_eg_inputs = ^{egm_srt_xing, net_srt_eg_entries[0].slot_rank};
+    assign unused_eg_inputs = ^egm_srt_xing;
   end else begin : g_no_egm
     assign eg_list = '0;
 
     logic unused_eg_inputs;
     assign unused_eg_inputs = ^{egm_srt_cands, egm_srt_valid, egm_srt_xing};
+  end
+
+  // Tau list of the jets' crossing, with its own strobe, so it runs in the lite build
+  if (TAU_EN) begin : g_tau
+    typedef struct packed {
+      logic valid;
+      logic [TAU_ET_W-1:0] et;
+      logic side;
+      logic iso;
+      logic [CORE_PHI_W-1:0] phi;
+      logic [CORE_ETA_W-1:0] eta;
+    } tau_entry_t;
+
+    tau_entry_t    [TAU_SLOTS-1:0] tau_entries;
+    tau_entry_t    [TAU_TOP_N-1:0] list_srt_tau_entries;
+    dct_tau_cand_t [TAU_TOP_N-1:0] tau_list;
+
+    always_comb begin
+      for (int slot = 0; slot < TAU_SLOTS; slot++) begin
+        tau_entries[slot].valid = tau_srt_cands[slot].valid;
+        tau_entries[slot].et = tau_srt_cands[slot].et;
+        tau_entries[slot].side = tau_srt_cands[slot].side;
+        tau_entries[slot].iso = tau_srt_cands[slot].iso;
+        tau_entries[slot].phi = tau_srt_cands[slot].phi;
+        tau_entries[slot].eta = tau_srt_cands[slot].eta;
+      end
+    end
+
+    dct_srt_list #(
+        .FINDER_SLOTS(TAU_SLOTS),
+        .LENGTH      (TAU_TOP_N),
+        .ENTRY_W     ($bits(tau_entry_t)),
+        .KEY_W       (1 + TAU_ET_W),
+        .READ_DELAY  (LIST_READ)
+    ) u_list_tau (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .srt_list_entries(tau_entries),
+        .srt_list_valid  (tau_srt_valid),
+        .list_srt_entries(list_srt_tau_entries)
+    );
+
+    always_comb begin
+      for (int rank = 0; rank < TAU_TOP_N; rank++) begin
+        tau_list[rank].valid = list_srt_tau_entries[rank].valid;
+        tau_list[rank].side = list_srt_tau_entries[rank].side;
+        tau_list[rank].iso = list_srt_tau_entries[rank].iso;
+        tau_list[rank].phi = list_srt_tau_entries[rank].phi;
+        tau_list[rank].eta = list_srt_tau_entries[rank].eta;
+        tau_list[rank].et = list_srt_tau_entries[rank].et;
+      end
+    end
+
+    // Output register, loaded with the others
+    always_ff @(posedge clk) begin
+      if (net_srt_jet_valid) begin
+        srt_out_taus <= tau_list;
+      end
+    end
+
+    logic unused_tau_inputs;
+    assign unused_tau_inputs = ^tau_srt_xing;
+  end else begin : g_no_tau
+    assign srt_out_taus = '0;
+
+    logic unused_tau_inputs;
+    assign unused_tau_inputs = ^{tau_srt_cands, tau_srt_valid, tau_srt_xing};
   end
 
   // Output registers, held until the next crossing

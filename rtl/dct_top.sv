@@ -15,6 +15,7 @@ module dct_top
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
     parameter  bit SPY_EN = 1'b1,
+    parameter  bit TAU_EN = 1'b1,
     localparam int GRID   = CORE + 2 * HALO,
     localparam int LANES  = GRID * GRID / 16
 ) (
@@ -47,6 +48,7 @@ module dct_top
   localparam int TPC = GRID * GRID / 8;
   localparam int POS = GRID * GRID / 32;
   localparam int EG_SLOTS = CORE * CORE / 4;
+  localparam int TAU_SLOTS = CORE * CORE / 4;
   localparam int JET_SLOTS = CORE * CORE / 16;
 
   logic rst_sync_n;
@@ -103,11 +105,15 @@ module dct_top
   dct_eg_cand_t [EG_SLOTS-1:0] egm_srt_cands;
   logic egm_srt_valid;
   dct_xing_t egm_srt_xing;
+  dct_tau_cand_t [TAU_SLOTS-1:0] tau_srt_cands;
+  logic tau_srt_valid;
+  dct_xing_t tau_srt_xing;
   dct_jet_t [JET_SLOTS-1:0] jet_all_jets;
   logic jet_all_valid;
   dct_xing_t jet_all_xing;
   dct_jet_t [TOP_N-1:0] srt_out_jets;
   dct_eg_cand_t [TOP_N-1:0] srt_out_cands;
+  dct_tau_cand_t [TAU_TOP_N-1:0] srt_out_taus;
   logic srt_out_valid;
   dct_xing_t srt_out_xing;
   dct_sums_t sum_out_sums;
@@ -217,6 +223,28 @@ module dct_top
     assign egm_srt_xing  = '0;
   end
 
+  // The tau finder stays in the lite build and drops out with TAU_EN
+  if (TAU_EN) begin : g_tau
+    dct_tau #(
+        .CORE(CORE)
+    ) u_tau (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .cal_all_row(cal_all_row),
+        .cal_all_row_valid(cal_all_row_valid),
+        .cal_all_row_index(cal_all_row_index),
+        .cal_all_xing(cal_all_xing),
+        .cfg_all_params(cfg_all_params),
+        .tau_srt_cands(tau_srt_cands),
+        .tau_srt_valid(tau_srt_valid),
+        .tau_srt_xing(tau_srt_xing)
+    );
+  end else begin : g_no_tau
+    assign tau_srt_cands = '0;
+    assign tau_srt_valid = 1'b0;
+    assign tau_srt_xing  = '0;
+  end
+
   dct_jet #(
       .CORE(CORE)
   ) u_jet (
@@ -255,31 +283,38 @@ module dct_top
 
   dct_srt #(
       .CORE  (CORE),
-      .EGM_EN(EGM_EN)
+      .EGM_EN(EGM_EN),
+      .TAU_EN(TAU_EN)
   ) u_srt (
       .clk(clk),
       .rst_n(rst_sync_n),
       .egm_srt_cands(egm_srt_cands),
       .egm_srt_valid(egm_srt_valid),
       .egm_srt_xing(egm_srt_xing),
+      .tau_srt_cands(tau_srt_cands),
+      .tau_srt_valid(tau_srt_valid),
+      .tau_srt_xing(tau_srt_xing),
       .jet_all_jets(jet_all_jets),
       .jet_all_valid(jet_all_valid),
       .jet_all_xing(jet_all_xing),
       .srt_out_jets(srt_out_jets),
       .srt_out_cands(srt_out_cands),
+      .srt_out_taus(srt_out_taus),
       .srt_out_valid(srt_out_valid),
       .srt_out_xing(srt_out_xing)
   );
 
   dct_out #(
       .CORE  (CORE),
-      .EGM_EN(EGM_EN)
+      .EGM_EN(EGM_EN),
+      .TAU_EN(TAU_EN)
   ) u_out (
       .clk(clk),
       .rst_n(rst_sync_n),
       .lnk_all_timing(lnk_all_timing),
       .srt_out_jets(srt_out_jets),
       .srt_out_cands(srt_out_cands),
+      .srt_out_taus(srt_out_taus),
       .srt_out_valid(srt_out_valid),
       .srt_out_xing(srt_out_xing),
       .sum_out_sums(sum_out_sums),
@@ -315,7 +350,8 @@ module dct_top
   dct_cfg #(
       .CORE  (CORE),
       .EGM_EN(EGM_EN),
-      .SPY_EN(SPY_EN)
+      .SPY_EN(SPY_EN),
+      .TAU_EN(TAU_EN)
   ) u_cfg (
       .clk(clk),
       .rst_n(rst_sync_n),

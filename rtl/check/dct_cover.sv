@@ -13,6 +13,7 @@ module dct_cover
     parameter  int CORE      = 16,
     parameter  bit EGM_EN    = 1'b1,
     parameter  bit SPY_EN    = 1'b1,
+    parameter  bit TAU_EN    = 1'b1,
     localparam int GRID      = CORE + 2 * HALO,
     localparam int LANES     = GRID * GRID / 16,
     localparam int TPC       = GRID * GRID / 8,
@@ -50,6 +51,8 @@ module dct_cover
     input logic egm_srt_valid,
     input dct_jet_t [JET_SLOTS-1:0] jet_all_jets,
     input logic jet_all_valid,
+    input dct_tau_cand_t [TAU_TOP_N-1:0] srt_out_taus,
+    input logic srt_out_valid,
 
     input dct_mem_counts_t mem_mon_event,
     input logic mem_cfg_scrub_ue,
@@ -368,12 +371,20 @@ module dct_cover
     cover property (@(posedge clk) disable iff (!rst_sync_n) egm_srt_valid && any_eg_cand);
   end
 
+  // A full tau list, in the builds with the tau finder (top_random)
+  if (TAU_EN) begin : g_tau
+    c_tau_list_full :
+    cover property (@(posedge clk) disable iff (!rst_sync_n)
+        srt_out_valid && srt_out_taus[TAU_TOP_N-1].valid);
+  end
+
 endmodule
 
 bind dct_top dct_cover #(
     .CORE  (CORE),
     .EGM_EN(EGM_EN),
-    .SPY_EN(SPY_EN)
+    .SPY_EN(SPY_EN),
+    .TAU_EN(TAU_EN)
 ) u_dct_cover (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -401,6 +412,8 @@ bind dct_top dct_cover #(
     .egm_srt_valid        (egm_srt_valid),
     .jet_all_jets         (jet_all_jets),
     .jet_all_valid        (jet_all_valid),
+    .srt_out_taus         (srt_out_taus),
+    .srt_out_valid        (srt_out_valid),
     .mem_mon_event        (mem_mon_event),
     .mem_cfg_scrub_ue     (mem_cfg_scrub_ue),
     .mem_cfg_scrub_ue_bank(mem_cfg_scrub_ue_bank),

@@ -4,25 +4,28 @@ module dct_out_chk
   import dct_crc_pkg::*;
 #(
     parameter bit EGM_EN = 1'b1,
-    parameter int SRT_TAKE = 54,
-    parameter int SUM_TAKE = 63,
-    localparam int FIRST_WORD = LATENCY - 2
+    parameter bit TAU_EN = 1'b1,
+    parameter int SRT_TAKE = 51,
+    parameter int SUM_TAKE = 60,
+    localparam int FIRST_WORD = LATENCY - 2,
+    localparam int TAU_WORD = WORDS_PER_XING - 2
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input dct_timing_t                                  lnk_all_timing,
-    input logic                                         srt_out_valid,
-    input dct_xing_t                                    srt_out_xing,
-    input logic                                         sum_out_valid,
-    input dct_xing_t                                    sum_out_xing,
-    input logic        [OUT_LANES-1:0]                  out_valid,
-    input logic        [OUT_LANES-1:0][LANE_WORD_W-1:0] out_data,
-    input logic                                         xing_start,
-    input logic                                         srt_take,
-    input logic                                         sum_take,
-    input logic                                         frame_load,
-    input logic        [    BCN_W-1:0]                  frame_bcn,
-    input logic        [    BCN_W-1:0]                  frame_srt_bcn
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input dct_timing_t                                    lnk_all_timing,
+    input dct_tau_cand_t [TAU_TOP_N-1:0]                  srt_out_taus,
+    input logic                                           srt_out_valid,
+    input dct_xing_t                                      srt_out_xing,
+    input logic                                           sum_out_valid,
+    input dct_xing_t                                      sum_out_xing,
+    input logic          [OUT_LANES-1:0]                  out_valid,
+    input logic          [OUT_LANES-1:0][LANE_WORD_W-1:0] out_data,
+    input logic                                           xing_start,
+    input logic                                           srt_take,
+    input logic                                           sum_take,
+    input logic                                           frame_load,
+    input logic          [    BCN_W-1:0]                  frame_bcn,
+    input logic          [    BCN_W-1:0]                  frame_srt_bcn
 );
 
   // Crossing timing back to phase 0
@@ -103,11 +106,41 @@ module dct_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid[0] && chk_word == PHASE_W'(0) |-> out_data[0][63:56] == SYNC_MARKER &&
       out_data[0][55] == (out_data[0][51:40] == '0) && out_data[0][54:52] == '0 &&
-      out_data[0][7:6] == '0 && out_data[0][5] == EGM_EN);
+      out_data[0][7] == 1'b0 && out_data[0][HDR_TAU] == TAU_EN && out_data[0][HDR_EGM] == EGM_EN);
 
-  a_spare_word :
+  // Word 7 carries the taus that the take of the same crossing saw at the sorter, taus 0
+  // and 1 on lane 0 and taus 2 and 3 on lane 1, each as {side, iso, phi, eta, ET}
+  localparam int TAU_DELAY = FIRST_WORD + TAU_WORD - SRT_TAKE;
+  localparam int TAU_RECORD_W = 2 + CORE_PHI_W + CORE_ETA_W + TAU_ET_W;
+  localparam int TAUS_PER_LANE = TAU_TOP_N / OUT_LANES;
+
+  dct_tau_cand_t [TAU_DELAY-1:0][TAU_TOP_N-1:0] chk_tau_history;
+  logic [OUT_LANES-1:0][LANE_WORD_W-1:0] tau_word_expected;
+
+  always_ff @(posedge clk) begin
+    chk_tau_history <= {chk_tau_history[TAU_DELAY-2:0], srt_out_taus};
+  end
+
+  always_comb begin
+    tau_word_expected = '0;
+    for (int rank = 0; rank < TAU_TOP_N; rank++) begin
+      dct_tau_cand_t tau;
+      int lane;
+      int position;
+      tau = chk_tau_history[TAU_DELAY-1][rank];
+      lane = rank / TAUS_PER_LANE;
+      position = rank % TAUS_PER_LANE;
+      if (TAU_EN && tau.valid) begin
+        tau_word_expected[lane][position*TAU_RECORD_W+:TAU_RECORD_W] = {
+          tau.side, tau.iso, tau.phi, tau.eta, tau.et
+        };
+      end
+    end
+  end
+
+  a_tau_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[0] && chk_word == PHASE_W'(7) |-> out_data == '0);
+      out_valid[0] && chk_word == PHASE_W'(TAU_WORD) |-> out_data == tau_word_expected);
 
   for (genvar lane = 0; lane < OUT_LANES; lane++) begin : g_lane
     a_zero_idle :
@@ -156,12 +189,14 @@ endmodule
 
 bind dct_out dct_out_chk #(
     .EGM_EN  (EGM_EN),
+    .TAU_EN  (TAU_EN),
     .SRT_TAKE(SRT_TAKE),
     .SUM_TAKE(SUM_TAKE)
 ) u_dct_out_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .lnk_all_timing(lnk_all_timing),
+    .srt_out_taus  (srt_out_taus),
     .srt_out_valid (srt_out_valid),
     .srt_out_xing  (srt_out_xing),
     .sum_out_valid (sum_out_valid),
