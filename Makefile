@@ -8,7 +8,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 TOP := dct_top
-BUILDS := full lite
+BUILDS := full lite notau
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
@@ -28,7 +28,7 @@ export CCACHE_NOHASHDIR ?= true
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 export CCACHE_MAXSIZE ?= 4G
 
-# BUILD=full or BUILD=lite on the command line selects one build
+# BUILD=full, BUILD=lite or BUILD=notau on the command line selects one build
 ifeq ($(origin BUILD),command line)
   SELECTED_BUILDS := $(BUILD)
 else
@@ -38,13 +38,16 @@ ifneq ($(filter-out $(BUILDS),$(SELECTED_BUILDS)),)
   $(error BUILD must be one of: $(BUILDS))
 endif
 
-# Builds
-PARAMS_full := EGM_EN=1 SPY_EN=1
-PARAMS_lite := EGM_EN=0 SPY_EN=0
+# Builds. The lite build keeps the tau finder, and notau is the full build without it.
+PARAMS_full := EGM_EN=1 SPY_EN=1 TAU_EN=1
+PARAMS_lite := EGM_EN=0 SPY_EN=0 TAU_EN=1
+PARAMS_notau := EGM_EN=1 SPY_EN=1 TAU_EN=0
 FILELIST_full := rtl/dct_full.f
 FILELIST_lite := rtl/dct_lite.f
+FILELIST_notau := rtl/dct_full.f
 CHECKLIST_full := rtl/dct_check.f
 CHECKLIST_lite := rtl/dct_check_lite.f
+CHECKLIST_notau := rtl/dct_check.f
 
 VERILATOR ?= verilator
 SLANG ?= slang

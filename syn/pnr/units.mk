@@ -22,7 +22,7 @@ PNR_UNITS := \
   dct_jet_strip_max:dct_jet_strip_line:CORE=8/ENTRY_W=88/WINDOW_ROWS=10/FIRST_ROW=0 \
   dct_jet_calib:dct_jet_calib:CORE=8 \
   dct_egm_column:dct_egm_column:CORE=8 \
-  dct_out:dct_out:CORE=8/EGM_EN=1 \
+  dct_out:dct_out:CORE=8/EGM_EN=1/TAU_EN=1 \
   dct_mem_maint:dct_mem_maint:CORE=8 \
   dct_jet_strip_sum:dct_jet_strip_line:CORE=8/ENTRY_W=120/WINDOW_ROWS=12/FIRST_ROW=-1 \
   dct_cal_glue:dct_cal:CORE=8:dct_cal_layer \
@@ -34,6 +34,6 @@ PNR_UNITS := \
   dct_sum_cordic_mht:dct_cordic:IN_W=35/TAG_W=157 \
   dct_egm_cand:dct_egm_cand:CORE=8 \
   dct_spy:dct_spy:CORE=8 \
-  dct_srt:dct_srt:CORE=8/EGM_EN=1 \
+  dct_srt:dct_srt:CORE=8/EGM_EN=1/TAU_EN=1 \
   dct_sum_glue:dct_sum:CORE=8:dct_cordic \
   dct_jet_pileup:dct_jet_pileup:CORE=8
