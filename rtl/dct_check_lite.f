@@ -19,3 +19,4 @@ rtl/check/dct_sum_chk.sv
 rtl/check/dct_tau_chk.sv
 rtl/check/dct_cover.sv
 rtl/check/dct_tau_cover.sv
+rtl/check/dct_top_chk.sv

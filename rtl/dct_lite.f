@@ -39,6 +39,7 @@ rtl/dct_rst_sync.sv
 rtl/dct_seed_test.sv
 rtl/dct_sram_sp.sv
 rtl/dct_srt.sv
+rtl/dct_srt_list.sv
 rtl/dct_srt_net.sv
 rtl/dct_step_sequence.sv
 rtl/dct_sum.sv
