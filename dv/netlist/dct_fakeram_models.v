@@ -23,10 +23,18 @@ module dct_fakeram_model #(
         mem[row] <= {WIDTH{1'bx}};
       end
       rd_out <= {WIDTH{1'bx}};
-    end else if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
+    end else begin
+      if (ce_in && we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+
+      // The macros drive X after an idle cycle. We drive X after a write too,
+      // as the RTL model corrupts its word after any cycle without a read.
+      if (ce_in && !we_in) begin
+        rd_out <= mem[addr_in];
+      end else begin
+        rd_out <= {WIDTH{1'bx}};
+      end
     end
   end
 
