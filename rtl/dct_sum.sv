@@ -1,9 +1,9 @@
 // Energy sums. The MET path adds the core towers over the tower threshold row by row
 // as the row groups arrive, weights each row sum with the cosine and sine of its ring
-// row and accumulates the vector over the eight groups, then runs its CORDIC and
-// parks ET, MET and phi in a small buffer keyed by BCN. The MHT path starts when the
-// jets arrive, picks up the parked MET result of the same crossing and sends all sums
-// out together from the second CORDIC.
+// row and accumulates the vector over the eight groups, then runs its CORDIC. ET, MET
+// and phi wait in a fixed delay until the jets of the same crossing arrive, which the
+// schedule puts a fixed number of cycles later. The MHT path takes them with the jets
+// and sends all sums out together from the second CORDIC.
 module dct_sum
   import dct_pkg::*;
   import dct_trig_pkg::*;
@@ -37,9 +37,26 @@ module dct_sum
   localparam int PRODUCT_W = JET_ET_W + TRIG_W;
   localparam int VECTOR_W = JET_ET_W + TRIG_W + $clog2(CORE);
   localparam int JET_PARTS = (JET_SLOTS + 3) / 4;
-  localparam int RESULT_SLOTS = 4;
-  localparam int SLOT_W = $clog2(RESULT_SLOTS);
   localparam int HALF_RING = PHI_RING_ROWS / 2;
+
+  // Crossing schedule in cycles after the CAL read of row group 0. The JET table
+  // reads of a crossing take one slot per position and phase from the phase 8 two
+  // crossings later, and its jets leave dct_jet three cycles after the last answer.
+  localparam int CAL_LATENCY = MEM_RD_LATENCY + 2;
+  localparam int MET_STAGES = 5;
+  localparam int CORDIC_LATENCY = 11;
+  localparam int MET_READY = CAL_LATENCY + ROW_GROUPS - 1 + MET_STAGES + CORDIC_LATENCY;
+  localparam int JET_READ_LAST = 3 * PHASES + JET_SLOTS / 2 - 1;
+  localparam int JET_READY = JET_READ_LAST + MEM_RD_LATENCY + 3;
+
+  // The MET result waits in registers that each hold it for one crossing, and the
+  // jets take it from the last one.
+  localparam int MET_JET_SKEW = JET_READY - MET_READY;
+  localparam int MET_HOLDS = (MET_JET_SKEW - 1) / PHASES + 1;
+
+  if (MET_JET_SKEW < 1) begin : g_schedule_error
+    $error("dct_sum: the MET result must be ready before the jets");
+  end
 
   typedef logic [PHI_OFFSET_W-1:0] ring_row_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -59,24 +76,12 @@ module dct_sum
         ring_row + PHI_OFFSET_W'(HALF_RING);
   endfunction
 
-  // MET result parked until the jets of its crossing arrive
+  // MET result waiting for the jets of its crossing
   typedef struct packed {
-    logic [BCN_W-1:0] bcn;
     logic [SUM_W-1:0] et;
     logic [SUM_W-1:0] met;
     logic [PHI_BIN_W-1:0] met_phi;
   } met_result_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [BCN_W-1:0] bcn;
-    logic [SUM_W-1:0] et;
-  } met_tag_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [BCN_W-1:0] bcn;
-  } row_tag_t;
 
   typedef struct packed {
     dct_xing_t   xing;
@@ -95,15 +100,15 @@ module dct_sum
   assign row_threshold = cfg_all_params[cal_all_xing.bank].sum_tower_thr;
   assign row_offset = cfg_all_params[cal_all_xing.bank].phi_offset;
 
-  // Only the BCN and valid of the row sideband are needed here
+  // Only the bank of the row sideband is needed here
   logic unused_row_xing;
-  assign unused_row_xing = ^{cal_all_xing.bc0, cal_all_xing.orbit, cal_all_xing.lane_bad,
-                             cal_all_xing.mem_ue, cal_all_xing.playback};
+  assign unused_row_xing = ^{cal_all_xing.valid, cal_all_xing.bcn, cal_all_xing.bc0,
+                             cal_all_xing.orbit, cal_all_xing.lane_bad, cal_all_xing.mem_ue,
+                             cal_all_xing.playback};
 
   // Stage 1: threshold and partial row sums
   logic                                                  sum_met_valid_s1;
   logic      [   ROW_GROUP_W-1:0]                        sum_met_index_s1;
-  row_tag_t                                              sum_met_tag_s1;
   logic      [ROWS_PER_GROUP-1:0]                        sum_met_core_s1;
   ring_row_t [ROWS_PER_GROUP-1:0]                        sum_met_ring_s1;
   logic      [ROWS_PER_GROUP-1:0][PARTS-1:0][PART_W-1:0] sum_met_part_s1;
@@ -144,25 +149,22 @@ module dct_sum
   always_ff @(posedge clk) begin
     if (cal_all_row_valid) begin
       sum_met_index_s1 <= cal_all_row_index;
-      sum_met_tag_s1.valid <= cal_all_xing.valid;
-      sum_met_tag_s1.bcn <= cal_all_xing.bcn;
-      sum_met_core_s1 <= row_core;
-      sum_met_ring_s1 <= row_ring;
-      sum_met_part_s1 <= row_part;
+      sum_met_core_s1  <= row_core;
+      sum_met_ring_s1  <= row_ring;
+      sum_met_part_s1  <= row_part;
     end
   end
 
   // Stage 2: row sums and table lookup
-  logic                                         sum_met_valid_s2;
-  logic     [   ROW_GROUP_W-1:0]                sum_met_index_s2;
-  row_tag_t                                     sum_met_tag_s2;
-  logic     [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] sum_met_row_s2;
-  trig_t    [ROWS_PER_GROUP-1:0]                sum_met_cos_s2;
-  trig_t    [ROWS_PER_GROUP-1:0]                sum_met_sin_s2;
+  logic                                      sum_met_valid_s2;
+  logic  [   ROW_GROUP_W-1:0]                sum_met_index_s2;
+  logic  [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] sum_met_row_s2;
+  trig_t [ROWS_PER_GROUP-1:0]                sum_met_cos_s2;
+  trig_t [ROWS_PER_GROUP-1:0]                sum_met_sin_s2;
 
-  logic     [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] row_sum;
-  trig_t    [ROWS_PER_GROUP-1:0]                row_cos;
-  trig_t    [ROWS_PER_GROUP-1:0]                row_sin;
+  logic  [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] row_sum;
+  trig_t [ROWS_PER_GROUP-1:0]                row_cos;
+  trig_t [ROWS_PER_GROUP-1:0]                row_sin;
 
   always_comb begin
     for (int row = 0; row < ROWS_PER_GROUP; row++) begin
@@ -189,7 +191,6 @@ module dct_sum
   always_ff @(posedge clk) begin
     if (sum_met_valid_s1) begin
       sum_met_index_s2 <= sum_met_index_s1;
-      sum_met_tag_s2   <= sum_met_tag_s1;
       sum_met_row_s2   <= row_sum;
       sum_met_cos_s2   <= row_cos;
       sum_met_sin_s2   <= row_sin;
@@ -199,7 +200,6 @@ module dct_sum
   // Stage 3: row products
   logic                                         sum_met_valid_s3;
   logic     [   ROW_GROUP_W-1:0]                sum_met_index_s3;
-  row_tag_t                                     sum_met_tag_s3;
   logic     [ROWS_PER_GROUP-1:0][ROW_SUM_W-1:0] sum_met_row_s3;
   product_t [ROWS_PER_GROUP-1:0]                sum_met_x_s3;
   product_t [ROWS_PER_GROUP-1:0]                sum_met_y_s3;
@@ -225,7 +225,6 @@ module dct_sum
   always_ff @(posedge clk) begin
     if (sum_met_valid_s2) begin
       sum_met_index_s3 <= sum_met_index_s2;
-      sum_met_tag_s3 <= sum_met_tag_s2;
       sum_met_row_s3 <= sum_met_row_s2;
       sum_met_x_s3 <= row_x;
       sum_met_y_s3 <= row_y;
@@ -233,16 +232,15 @@ module dct_sum
   end
 
   // Stage 4: group sums
-  logic                       sum_met_valid_s4;
-  logic     [ROW_GROUP_W-1:0] sum_met_index_s4;
-  row_tag_t                   sum_met_tag_s4;
-  logic     [      SUM_W-1:0] sum_met_et_s4;
-  vector_t                    sum_met_x_s4;
-  vector_t                    sum_met_y_s4;
+  logic                      sum_met_valid_s4;
+  logic    [ROW_GROUP_W-1:0] sum_met_index_s4;
+  logic    [      SUM_W-1:0] sum_met_et_s4;
+  vector_t                   sum_met_x_s4;
+  vector_t                   sum_met_y_s4;
 
-  logic     [      SUM_W-1:0] group_et;
-  vector_t                    group_x;
-  vector_t                    group_y;
+  logic    [      SUM_W-1:0] group_et;
+  vector_t                   group_x;
+  vector_t                   group_y;
 
   always_comb begin
     group_et = '0;
@@ -266,7 +264,6 @@ module dct_sum
   always_ff @(posedge clk) begin
     if (sum_met_valid_s3) begin
       sum_met_index_s4 <= sum_met_index_s3;
-      sum_met_tag_s4 <= sum_met_tag_s3;
       sum_met_et_s4 <= group_et;
       sum_met_x_s4 <= group_x;
       sum_met_y_s4 <= group_y;
@@ -275,12 +272,12 @@ module dct_sum
 
   // Stage 5: crossing accumulators. The core ET is at most 256 * 2046, so the
   // 20-bit ET sum cannot overflow.
-  logic     sum_cordic_valid_s5;
-  met_tag_t sum_met_tag_s5;
-  vector_t  sum_met_x_s5;
-  vector_t  sum_met_y_s5;
+  logic                sum_cordic_valid_s5;
+  logic    [SUM_W-1:0] sum_met_et_s5;
+  vector_t             sum_met_x_s5;
+  vector_t             sum_met_y_s5;
 
-  logic     group_first;
+  logic                group_first;
   assign group_first = (sum_met_index_s4 == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,68 +290,69 @@ module dct_sum
 
   always_ff @(posedge clk) begin
     if (sum_met_valid_s4) begin
-      sum_met_tag_s5.valid <= sum_met_tag_s4.valid;
-      sum_met_tag_s5.bcn <= sum_met_tag_s4.bcn;
-      sum_met_tag_s5.et <= (group_first ? '0 : sum_met_tag_s5.et) + sum_met_et_s4;
-      sum_met_x_s5 <= (group_first ? '0 : sum_met_x_s5) + sum_met_x_s4;
-      sum_met_y_s5 <= (group_first ? '0 : sum_met_y_s5) + sum_met_y_s4;
+      sum_met_et_s5 <= (group_first ? '0 : sum_met_et_s5) + sum_met_et_s4;
+      sum_met_x_s5  <= (group_first ? '0 : sum_met_x_s5) + sum_met_x_s4;
+      sum_met_y_s5  <= (group_first ? '0 : sum_met_y_s5) + sum_met_y_s4;
     end
   end
 
   // MET CORDIC
-  logic                     cordic_sum_met_valid;
-  logic     [    SUM_W-1:0] cordic_sum_met;
-  logic     [PHI_BIN_W-1:0] cordic_sum_met_phi;
-  met_tag_t                 cordic_sum_met_tag;
+  logic                 cordic_sum_met_valid;
+  logic [    SUM_W-1:0] cordic_sum_met;
+  logic [PHI_BIN_W-1:0] cordic_sum_met_phi;
+  logic [    SUM_W-1:0] cordic_sum_met_et;
 
   dct_cordic #(
       .IN_W (VECTOR_W),
-      .TAG_W($bits(met_tag_t))
+      .TAG_W(SUM_W)
   ) u_cordic_met (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .sum_cordic_valid_s0     (sum_cordic_valid_s5),
       .sum_cordic_x_s0         (sum_met_x_s5),
       .sum_cordic_y_s0         (sum_met_y_s5),
-      .sum_cordic_tag_s0       (sum_met_tag_s5),
+      .sum_cordic_tag_s0       (sum_met_et_s5),
       .cordic_sum_valid_s11    (cordic_sum_met_valid),
       .cordic_sum_magnitude_s11(cordic_sum_met),
       .cordic_sum_bin_s11      (cordic_sum_met_phi),
-      .cordic_sum_tag_s11      (cordic_sum_met_tag)
+      .cordic_sum_tag_s11      (cordic_sum_met_et)
   );
 
-  // MET results by BCN. Four slots cover a skew of three crossings between the rows
-  // and the jets of a crossing. The newest match wins, so a slot left over from
-  // before a resync can't shadow a fresh result with the same BCN.
-  logic        [RESULT_SLOTS-1:0] sum_sum_met_used;
-  met_result_t [RESULT_SLOTS-1:0] sum_sum_met_result;
-  logic        [      SLOT_W-1:0] sum_sum_met_write;
-
-  logic                           met_store;
-  assign met_store = cordic_sum_met_valid && cordic_sum_met_tag.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_sum_met_used  <= '0;
-      sum_sum_met_write <= '0;
-    end else if (met_store) begin
-      sum_sum_met_used[sum_sum_met_write] <= 1'b1;
-      sum_sum_met_write <= sum_sum_met_write + 1'b1;
-    end
-  end
-
-  met_result_t met_result;
+  // Fixed delay to the MHT path
+  met_result_t                 met_result;
+  met_result_t [MET_HOLDS-1:0] sum_sum_met_hold;
 
   always_comb begin
-    met_result.bcn = cordic_sum_met_tag.bcn;
-    met_result.et = cordic_sum_met_tag.et;
+    met_result.et = cordic_sum_met_et;
     met_result.met = cordic_sum_met;
     met_result.met_phi = cordic_sum_met_phi;
   end
 
   always_ff @(posedge clk) begin
-    if (met_store) begin
-      sum_sum_met_result[sum_sum_met_write] <= met_result;
+    if (cordic_sum_met_valid) begin
+      sum_sum_met_hold[0] <= met_result;
+    end
+  end
+
+  if (MET_HOLDS > 1) begin : g_hold
+    localparam int DONE_PIPE = PHASES * (MET_HOLDS - 1);
+
+    logic [DONE_PIPE-1:0] sum_sum_done_pipe;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_sum_done_pipe <= '0;
+      end else if (cordic_sum_met_valid || (sum_sum_done_pipe != '0)) begin
+        sum_sum_done_pipe <= {sum_sum_done_pipe[DONE_PIPE-2:0], cordic_sum_met_valid};
+      end
+    end
+
+    for (genvar hold = 1; hold < MET_HOLDS; hold++) begin : g_stage
+      always_ff @(posedge clk) begin
+        if (sum_sum_done_pipe[PHASES*hold-1]) begin
+          sum_sum_met_hold[hold] <= sum_sum_met_hold[hold-1];
+        end
+      end
     end
   end
 
@@ -365,11 +363,10 @@ module dct_sum
   assign jet_threshold = cfg_all_params[jet_all_xing.bank].ht_thr;
   assign jet_offset = cfg_all_params[jet_all_xing.bank].phi_offset;
 
-  // Stage 1: HT threshold, table lookup and the parked MET result
+  // Stage 1: HT threshold, table lookup and the MET result of the crossing
   logic                                      sum_mht_valid_s1;
   dct_xing_t                                 sum_mht_xing_s1;
   met_result_t                               sum_mht_met_s1;
-  logic                                      sum_mht_met_found_s1;
   logic        [JET_SLOTS-1:0][JET_ET_W-1:0] sum_mht_et_s1;
   trig_t       [JET_SLOTS-1:0]               sum_mht_cos_s1;
   trig_t       [JET_SLOTS-1:0]               sum_mht_sin_s1;
@@ -377,8 +374,6 @@ module dct_sum
   logic        [JET_SLOTS-1:0][JET_ET_W-1:0] jet_et;
   trig_t       [JET_SLOTS-1:0]               jet_cos;
   trig_t       [JET_SLOTS-1:0]               jet_sin;
-  met_result_t                               met_match;
-  logic                                      met_found;
 
   always_comb begin
     for (int slot = 0; slot < JET_SLOTS; slot++) begin
@@ -394,19 +389,6 @@ module dct_sum
     end
   end
 
-  always_comb begin
-    met_match = '0;
-    met_found = 1'b0;
-    for (int age = RESULT_SLOTS; age >= 1; age--) begin
-      logic [SLOT_W-1:0] slot;
-      slot = sum_sum_met_write - SLOT_W'(age);
-      if (sum_sum_met_used[slot] && (sum_sum_met_result[slot].bcn == jet_all_xing.bcn)) begin
-        met_match = sum_sum_met_result[slot];
-        met_found = 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_mht_valid_s1 <= 1'b0;
@@ -418,11 +400,10 @@ module dct_sum
   always_ff @(posedge clk) begin
     if (jet_all_valid) begin
       sum_mht_xing_s1 <= jet_all_xing;
-      sum_mht_met_s1 <= met_match;
-      sum_mht_met_found_s1 <= met_found;
-      sum_mht_et_s1 <= jet_et;
-      sum_mht_cos_s1 <= jet_cos;
-      sum_mht_sin_s1 <= jet_sin;
+      sum_mht_met_s1  <= sum_sum_met_hold[MET_HOLDS-1];
+      sum_mht_et_s1   <= jet_et;
+      sum_mht_cos_s1  <= jet_cos;
+      sum_mht_sin_s1  <= jet_sin;
     end
   end
 
@@ -454,7 +435,7 @@ module dct_sum
   always_ff @(posedge clk) begin
     if (sum_mht_valid_s1) begin
       sum_mht_tag_s2.xing <= sum_mht_xing_s1;
-      sum_mht_tag_s2.met <= sum_mht_met_found_s1 ? sum_mht_met_s1 : '0;
+      sum_mht_tag_s2.met <= sum_mht_met_s1;
       sum_mht_et_s2 <= sum_mht_et_s1;
       sum_mht_x_s2 <= jet_x;
       sum_mht_y_s2 <= jet_y;

@@ -3,6 +3,9 @@ module dct_sum_chk
   import dct_pkg::*;
 #(
     parameter  int CORE        = 16,
+    parameter  int CAL_LATENCY = 6,
+    parameter  int MET_READY   = 29,
+    parameter  int JET_READY   = 41,
     localparam int JET_SLOTS   = CORE * CORE / 16,
     localparam int SUM_LATENCY = 15
 ) (
@@ -17,8 +20,17 @@ module dct_sum_chk
     input dct_sums_t                   sum_out_sums,
     input logic                        sum_out_valid,
     input dct_xing_t                   sum_out_xing,
-    input logic                        met_found
+    input logic                        met_valid,
+    input logic      [      SUM_W-1:0] met_et,
+    input logic      [      SUM_W-1:0] met_magnitude,
+    input logic      [  PHI_BIN_W-1:0] met_phi
 );
+
+  // Cycles after the last row group of a crossing
+  localparam int LAST_ROW_AT = CAL_LATENCY + ROW_GROUPS - 1;
+  localparam int ROW_TO_MET = MET_READY - LAST_ROW_AT;
+  localparam int ROW_TO_JETS = JET_READY - LAST_ROW_AT;
+  localparam int MET_TO_RESULT = JET_READY - MET_READY + SUM_LATENCY;
 
   // Row stream cadence
   a_row_next :
@@ -75,10 +87,62 @@ module dct_sum_chk
     end
   end
 
-  // The MET result of a crossing is parked before its jets arrive
-  a_met_parked :
+  // Last row groups, MET results and the schedule that pairs them
+  typedef struct packed {
+    logic valid;
+    logic [BCN_W-1:0] bcn;
+  } row_record_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SUM_W-1:0] et;
+    logic [SUM_W-1:0] magnitude;
+    logic [PHI_BIN_W-1:0] phi;
+  } met_record_t;
+
+  row_record_t row_record;
+  met_record_t met_record;
+  row_record_t [ROW_TO_JETS-1:0] chk_row_history;
+  met_record_t [MET_TO_RESULT-1:0] chk_met_history;
+
+  always_comb begin
+    row_record.valid = cal_all_row_valid && cal_all_row_index == LAST_ROW_GROUP;
+    row_record.bcn = cal_all_xing.bcn;
+    met_record.valid = met_valid;
+    met_record.et = met_et;
+    met_record.magnitude = met_magnitude;
+    met_record.phi = met_phi;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_row_history <= '0;
+      chk_met_history <= '0;
+    end else begin
+      chk_row_history <= {chk_row_history[ROW_TO_JETS-2:0], row_record};
+      chk_met_history <= {chk_met_history[MET_TO_RESULT-2:0], met_record};
+    end
+  end
+
+  a_met_schedule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jet_all_valid && jet_all_xing.valid |-> met_found);
+      met_valid == chk_row_history[ROW_TO_MET-1].valid);
+
+  a_jet_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_all_valid == chk_row_history[ROW_TO_JETS-1].valid);
+
+  // The jets meet the MET result of their own crossing
+  a_met_paired :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jet_all_valid |-> jet_all_xing.bcn == chk_row_history[ROW_TO_JETS-1].bcn);
+
+  a_result_met :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_out_valid |-> chk_met_history[MET_TO_RESULT-1].valid &&
+      sum_out_sums.et == chk_met_history[MET_TO_RESULT-1].et &&
+      sum_out_sums.met == chk_met_history[MET_TO_RESULT-1].magnitude &&
+      sum_out_sums.met_phi == chk_met_history[MET_TO_RESULT-1].phi);
 
   // One result per crossing, a fixed time after the jets
   a_result_follows_jets :
@@ -128,7 +192,10 @@ module dct_sum_chk
 endmodule
 
 bind dct_sum dct_sum_chk #(
-    .CORE(CORE)
+    .CORE       (CORE),
+    .CAL_LATENCY(CAL_LATENCY),
+    .MET_READY  (MET_READY),
+    .JET_READY  (JET_READY)
 ) u_dct_sum_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -141,5 +208,8 @@ bind dct_sum dct_sum_chk #(
     .sum_out_sums     (sum_out_sums),
     .sum_out_valid    (sum_out_valid),
     .sum_out_xing     (sum_out_xing),
-    .met_found        (met_found)
+    .met_valid        (cordic_sum_met_valid),
+    .met_et           (cordic_sum_met_et),
+    .met_magnitude    (cordic_sum_met),
+    .met_phi          (cordic_sum_met_phi)
 );
