@@ -34,17 +34,16 @@ module dct_cal
     input  dct_tbl_rdata_t [POS-1:0] mem_cal_rdata,
 
     // Calibrated rows
-    output dct_tower_t [TPC-1:0] cal_all_row,
-    output logic                 cal_all_row_valid,
-    output logic       [    2:0] cal_all_row_index,
-    output dct_xing_t            cal_all_xing
+    output dct_tower_t [        TPC-1:0] cal_all_row,
+    output logic                         cal_all_row_valid,
+    output logic       [ROW_GROUP_W-1:0] cal_all_row_index,
+    output dct_xing_t                    cal_all_xing
 );
 
   if (CORE != 8 && CORE != 16) begin : g_core_error
     $error("dct_cal: CORE must be 8 or 16");
   end
 
-  localparam int GROUP_W = $clog2(DATA_PHASES);
   localparam int DELAY = MEM_RD_LATENCY;
 
   // Entry of one tower in a CAL row
@@ -63,9 +62,9 @@ module dct_cal
   } tower_in_t;
 
   // Bank tag and read port
-  logic                    valid_s0;
-  logic      [GROUP_W-1:0] index_s0;
-  dct_xing_t               xing_s0_q;
+  logic                        valid_s0;
+  logic      [ROW_GROUP_W-1:0] index_s0;
+  dct_xing_t                   xing_s0_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,9 +81,9 @@ module dct_cal
   // memory's port arbitration and write-back control made one path. The bank comes
   // straight from the flop in dct_cfg for the same reason. It cannot change between
   // phase 0 and phase 7, so every read of the crossing uses the crossing's tag.
-  logic               read_en_next;
-  logic               read_en_q;
-  logic [GROUP_W-1:0] read_row_q;
+  logic                   read_en_next;
+  logic                   read_en_q;
+  logic [ROW_GROUP_W-1:0] read_row_q;
 
   assign read_en_next = lnk_cal_issue
       || (lnk_cal_xing.valid && lnk_all_timing.phase < PHASE_W'(DATA_PHASES - 1));
@@ -95,7 +94,7 @@ module dct_cal
       read_row_q <= '0;
     end else if (read_en_next || read_en_q) begin
       read_en_q  <= read_en_next;
-      read_row_q <= lnk_cal_issue ? '0 : GROUP_W'(lnk_all_timing.phase + 1'b1);
+      read_row_q <= lnk_cal_issue ? '0 : ROW_GROUP_W'(lnk_all_timing.phase + 1'b1);
     end
   end
 
@@ -107,10 +106,10 @@ module dct_cal
   assign cal_mem_rd.row = TABLE_ROW_ADDR_W'(read_row_q);
 
   // Towers wait for the table data
-  logic      [DELAY-1:0]              valid_pipe_q;
-  logic      [DELAY-1:0][GROUP_W-1:0] index_pipe_q;
-  tower_in_t [DELAY-1:0][    TPC-1:0] tower_pipe_q;
-  tower_in_t [  TPC-1:0]              tower_s0;
+  logic      [DELAY-1:0]                  valid_pipe_q;
+  logic      [DELAY-1:0][ROW_GROUP_W-1:0] index_pipe_q;
+  tower_in_t [DELAY-1:0][        TPC-1:0] tower_pipe_q;
+  tower_in_t [  TPC-1:0]                  tower_s0;
 
   for (genvar index = 0; index < TPC; index++) begin : g_tower_in
     assign tower_s0[index].raw = lnk_cal_towers[index];
@@ -144,11 +143,11 @@ module dct_cal
   end
 
   // Table data of the row group
-  logic                                             valid_r0;
-  logic       [GROUP_W-1:0]                         index_r0;
-  tower_in_t  [    TPC-1:0]                         tower_r0;
-  logic       [    POS-1:0]                         row_ue_r0;
-  cal_entry_t [    POS-1:0][CAL_TOWERS_PER_ROW-1:0] entry_r0;
+  logic                                                 valid_r0;
+  logic       [ROW_GROUP_W-1:0]                         index_r0;
+  tower_in_t  [        TPC-1:0]                         tower_r0;
+  logic       [        POS-1:0]                         row_ue_r0;
+  cal_entry_t [        POS-1:0][CAL_TOWERS_PER_ROW-1:0] entry_r0;
 
   assign valid_r0 = valid_pipe_q[DELAY-1];
   assign index_r0 = index_pipe_q[DELAY-1];
@@ -160,11 +159,11 @@ module dct_cal
     assign entry_r0[position]  = mem_cal_rdata[position].data[CAL_TOWERS_PER_ROW*CAL_TOWER_W-1:0];
   end
 
-  logic                           valid_r1;
-  logic [GROUP_W-1:0]             index_r1;
-  logic [    POS-1:0]             row_ue_r1;
-  logic [    TPC-1:0][FLAG_W-1:0] flags_r1;
-  logic [    TPC-1:0]             bad_r1;
+  logic                               valid_r1;
+  logic [ROW_GROUP_W-1:0]             index_r1;
+  logic [        POS-1:0]             row_ue_r1;
+  logic [        TPC-1:0][FLAG_W-1:0] flags_r1;
+  logic [        TPC-1:0]             bad_r1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,12 +229,12 @@ module dct_cal
   end
 
   // Output, with MEM_UE collected over the row groups
-  dct_tower_t [    TPC-1:0] row_q;
-  logic                     row_valid_q;
-  logic       [GROUP_W-1:0] row_index_q;
-  dct_xing_t                xing_q;
-  logic                     first_group_r1;
-  logic                     row_group_ue_r1;
+  dct_tower_t [        TPC-1:0] row_q;
+  logic                         row_valid_q;
+  logic       [ROW_GROUP_W-1:0] row_index_q;
+  dct_xing_t                    xing_q;
+  logic                         first_group_r1;
+  logic                         row_group_ue_r1;
 
   assign first_group_r1  = index_r1 == '0;
   assign row_group_ue_r1 = |row_ue_r1;

@@ -17,7 +17,7 @@ module dct_jet_strip
     input  logic                                                    rst_n,
     input  dct_tower_t [        TPC-1:0]                            cal_all_row,
     input  logic                                                    cal_all_row_valid,
-    input  logic       [            2:0]                            cal_all_row_index,
+    input  logic       [ROW_GROUP_W-1:0]                            cal_all_row_index,
     input  logic                                                    cal_strip_bank,
     output logic                                                    strip_all_valid_p0,
     output logic                                                    strip_all_bank_p0,
@@ -27,11 +27,10 @@ module dct_jet_strip
     output logic       [ INNER_ROWS-1:0][CORE-1:0][ TOWER_ET_W-1:0] strip_seed_max_p0
 );
 
-  localparam int GROUPS = 8;
-  localparam int ROWS_PER_GROUP = GRID / GROUPS;
+  localparam int ROWS_PER_GROUP = GRID / ROW_GROUPS;
 
   // Row stages and pair walk
-  logic [GROUPS-1:0] row_line_write_r1;
+  logic [ROW_GROUPS-1:0] row_line_write_r1;
   logic [ROWS_PER_GROUP-1:0][GRID-1:0][TOWER_ET_W-1:0] row_line_total_r1;
   logic [ROWS_PER_GROUP-1:0][CORE-1:0][JET_STRIP_W-1:0] row_line_sum_r1;
   logic [ROWS_PER_GROUP-1:0][CORE-1:0][TOWER_ET_W-1:0] row_line_max_r1;

@@ -10,13 +10,12 @@ module dct_jet_strip_line
     parameter  int WINDOW_ROWS    = 10,
     parameter  int FIRST_ROW      = 0,
     localparam int GRID           = CORE + 2 * HALO,
-    localparam int GROUPS         = 8,
-    localparam int ROWS_PER_GROUP = GRID / GROUPS,
+    localparam int ROWS_PER_GROUP = GRID / ROW_GROUPS,
     localparam int PAIRS          = CORE / 2,
     localparam int PAIR_W         = $clog2(PAIRS)
 ) (
     input  logic                                   clk,
-    input  logic [        GROUPS-1:0]              row_line_write_r1,
+    input  logic [    ROW_GROUPS-1:0]              row_line_write_r1,
     input  logic [ROWS_PER_GROUP-1:0][ENTRY_W-1:0] row_line_entry_r1,
     input  logic [        PAIR_W-1:0]              strip_line_pair_p0,
     output logic [   WINDOW_ROWS-1:0][ENTRY_W-1:0] line_strip_window_p0

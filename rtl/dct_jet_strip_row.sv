@@ -8,8 +8,7 @@ module dct_jet_strip_row
     parameter  int CORE           = 16,
     localparam int GRID           = CORE + 2 * HALO,
     localparam int TPC            = GRID * GRID / 8,
-    localparam int GROUPS         = 8,
-    localparam int ROWS_PER_GROUP = GRID / GROUPS,
+    localparam int ROWS_PER_GROUP = GRID / ROW_GROUPS,
     localparam int PAIRS          = CORE / 2,
     localparam int PAIR_W         = $clog2(PAIRS)
 ) (
@@ -17,9 +16,9 @@ module dct_jet_strip_row
     input  logic                                                       rst_n,
     input  dct_tower_t [           TPC-1:0]                            cal_all_row,
     input  logic                                                       cal_all_row_valid,
-    input  logic       [               2:0]                            cal_all_row_index,
+    input  logic       [   ROW_GROUP_W-1:0]                            cal_all_row_index,
     input  logic                                                       cal_strip_bank,
-    output logic       [        GROUPS-1:0]                            row_line_write_r1,
+    output logic       [    ROW_GROUPS-1:0]                            row_line_write_r1,
     output logic       [ROWS_PER_GROUP-1:0][GRID-1:0][ TOWER_ET_W-1:0] row_line_total_r1,
     output logic       [ROWS_PER_GROUP-1:0][CORE-1:0][JET_STRIP_W-1:0] row_line_sum_r1,
     output logic       [ROWS_PER_GROUP-1:0][CORE-1:0][ TOWER_ET_W-1:0] row_line_max_r1,
@@ -28,7 +27,8 @@ module dct_jet_strip_row
     output logic       [        PAIR_W-1:0]                            strip_all_pair_p0
 );
 
-  localparam int QUADS = GRID - 3;
+  localparam int QUAD_TOWERS = 4;
+  localparam int QUADS = GRID - QUAD_TOWERS + 1;
   localparam int TOWER_PAIR_W = TOWER_ET_W + 1;
   localparam int QUAD_W = TOWER_ET_W + 2;
   localparam int QUAD_PAIR_W = QUAD_W + 1;
@@ -58,7 +58,7 @@ module dct_jet_strip_row
   tower_et_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_quad_max_r0;
 
   logic                                      row_row_valid_r1;
-  logic      [               2:0]            row_row_index_r1;
+  logic      [   ROW_GROUP_W-1:0]            row_row_index_r1;
   tower_et_t [ROWS_PER_GROUP-1:0][ GRID-1:0] row_row_total_r1;
   quad_sum_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_row_quad_sum_r1;
   tower_et_t [ROWS_PER_GROUP-1:0][QUADS-1:0] row_row_quad_max_r1;
@@ -69,7 +69,7 @@ module dct_jet_strip_row
         row_total_r0[row][eta] = cal_all_row[row*GRID+eta].total;
       end
       for (int eta = 0; eta < QUADS; eta++) begin
-        row_quad_sum_r0[row][eta] = quad_sum(row_total_r0[row][eta+:4]);
+        row_quad_sum_r0[row][eta] = quad_sum(row_total_r0[row][eta+:QUAD_TOWERS]);
         row_quad_max_r0[row][eta] = max_of_four(
           row_total_r0[row][eta],
           row_total_r0[row][eta+1],
@@ -106,18 +106,18 @@ module dct_jet_strip_row
       for (int eta = 0; eta < CORE; eta++) begin
         row_line_sum_r1[row][eta] = strip_sum(
           row_row_quad_sum_r1[row][eta],
-          row_row_quad_sum_r1[row][eta+4],
-          row_row_total_r1[row][eta+8]
+          row_row_quad_sum_r1[row][eta+QUAD_TOWERS],
+          row_row_total_r1[row][eta+2*QUAD_TOWERS]
         );
         row_line_max_r1[row][eta] = max_of_three(
           row_row_quad_max_r1[row][eta],
-          row_row_quad_max_r1[row][eta+4],
-          row_row_total_r1[row][eta+8]
+          row_row_quad_max_r1[row][eta+QUAD_TOWERS],
+          row_row_total_r1[row][eta+2*QUAD_TOWERS]
         );
       end
     end
-    for (int group = 0; group < GROUPS; group++) begin
-      row_line_write_r1[group] = row_row_valid_r1 && row_row_index_r1 == 3'(group);
+    for (int group = 0; group < ROW_GROUPS; group++) begin
+      row_line_write_r1[group] = row_row_valid_r1 && row_row_index_r1 == ROW_GROUP_W'(group);
     end
   end
 
@@ -126,20 +126,21 @@ module dct_jet_strip_row
   logic row_launch;
   logic row_bank;
 
-  assign row_launch = row_row_valid_r1 && row_row_index_r1 == 3'(LAUNCH_GROUP) && row_started;
+  assign row_launch = row_row_valid_r1 && row_row_index_r1 == ROW_GROUP_W'(LAUNCH_GROUP)
+      && row_started;
 
   // A crossing counts only from its row group 0, so a stream cut by reset is never walked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_started <= 1'b0;
     end else if (row_row_valid_r1) begin
-      if (row_row_index_r1 == 3'd0) row_started <= 1'b1;
-      else if (row_row_index_r1 == 3'd7) row_started <= 1'b0;
+      if (row_row_index_r1 == '0) row_started <= 1'b1;
+      else if (row_row_index_r1 == LAST_ROW_GROUP) row_started <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cal_all_row_valid && cal_all_row_index == 3'd0) begin
+    if (cal_all_row_valid && cal_all_row_index == '0) begin
       row_bank <= cal_strip_bank;
     end
   end
@@ -164,7 +165,7 @@ module dct_jet_strip_row
   // wreduce trims them in an order set by cell names, and alumacc then splits
   // a tree into separate adders wherever a trimmed partial still reaches the
   // next add zero-extended.
-  function automatic quad_sum_t quad_sum(input tower_et_t [3:0] totals);
+  function automatic quad_sum_t quad_sum(input tower_et_t [QUAD_TOWERS-1:0] totals);
     logic [TOWER_PAIR_W-1:0] low_pair;
     logic [TOWER_PAIR_W-1:0] high_pair;
     low_pair  = TOWER_PAIR_W'(totals[0]) + TOWER_PAIR_W'(totals[1]);
