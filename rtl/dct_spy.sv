@@ -44,7 +44,7 @@ module dct_spy
 );
 
   localparam int OFFSET_W = UNIT_WINDOW_ADDR_W;
-  localparam int TRIGGER_SOURCES = 4;
+  localparam int BYTE_W = APB_DATA_W / APB_STRB_W;
   localparam logic [LANE_FIELD_W-1:0] LAST_LANE = LANE_FIELD_W'(LANES - 1);
   localparam logic [LANE_FIELD_W-1:0] LAST_OUT_LANE = LANE_FIELD_W'(OUT_LANES - 1);
 
@@ -91,38 +91,38 @@ module dct_spy
   endfunction
 
   // Registers
-  logic          [    SPY_ENTRY_W-1:0]            post_count_q;
-  logic          [TRIGGER_SOURCES-1:0]            trigger_enable_q;
-  logic          [    SPY_ENTRY_W-1:0]            play_first_q;
-  logic          [    SPY_ENTRY_W-1:0]            play_length_q;
-  logic                                           play_loop_q;
-  logic                                           capture_out_q;
-  logic          [          LANES-1:0]            play_lanes_q;
-  window_addr_t                                   address_q;
-  logic                                           hold_valid_q;
-  logic          [    LANE_WORD_W-1:0]            hold_q;
-  logic          [    SPY_ENTRIES-1:0][BCN_W-1:0] tag_q;
+  logic          [        SPY_ENTRY_W-1:0]            post_count_q;
+  logic          [SPY_TRIGGER_SOURCES-1:0]            trigger_enable_q;
+  logic          [        SPY_ENTRY_W-1:0]            play_first_q;
+  logic          [        SPY_ENTRY_W-1:0]            play_length_q;
+  logic                                               play_loop_q;
+  logic                                               capture_out_q;
+  logic          [              LANES-1:0]            play_lanes_q;
+  window_addr_t                                       address_q;
+  logic                                               hold_valid_q;
+  logic          [        LANE_WORD_W-1:0]            hold_q;
+  logic          [        SPY_ENTRIES-1:0][BCN_W-1:0] tag_q;
 
-  spy_status_t                                    status;
-  spy_position_t                                  position;
-  logic                                           ctrl_regs_tag_write;
-  logic          [    SPY_ENTRY_W-1:0]            ctrl_regs_tag_entry;
-  logic          [          BCN_W-1:0]            ctrl_regs_tag_bcn;
+  spy_status_t                                        status;
+  spy_position_t                                      position;
+  logic                                               ctrl_regs_tag_write;
+  logic          [        SPY_ENTRY_W-1:0]            ctrl_regs_tag_entry;
+  logic          [              BCN_W-1:0]            ctrl_regs_tag_bcn;
 
   // Request decode
-  logic                                           request;
-  logic          [       OFFSET_W-1:0]            offset;
-  target_e                                        target;
-  logic          [               31:0]            strobe_mask;
-  logic          [               31:0]            write_bits;
-  logic          [               31:0]            current_value;
-  logic          [               31:0]            merged_value;
-  logic          [               31:0]            read_value;
-  logic                                           error;
-  logic                                           write_ok;
-  logic          [    SPY_ENTRY_W-1:0]            tag_entry;
-  logic          [          BCN_W-1:0]            first_tag;
-  window_addr_t                                   merged_address;
+  logic                                               request;
+  logic          [           OFFSET_W-1:0]            offset;
+  target_e                                            target;
+  logic          [         APB_DATA_W-1:0]            strobe_mask;
+  logic          [         APB_DATA_W-1:0]            write_bits;
+  logic          [         APB_DATA_W-1:0]            current_value;
+  logic          [         APB_DATA_W-1:0]            merged_value;
+  logic          [         APB_DATA_W-1:0]            read_value;
+  logic                                               error;
+  logic                                               write_ok;
+  logic          [        SPY_ENTRY_W-1:0]            tag_entry;
+  logic          [              BCN_W-1:0]            first_tag;
+  window_addr_t                                       merged_address;
 
   assign request   = cfg_spy_req.valid;
   assign offset    = cfg_spy_req.addr;
@@ -148,12 +148,18 @@ module dct_spy
   end
 
   always_comb begin
-    for (int byte_index = 0; byte_index < 4; byte_index++) begin
-      strobe_mask[8*byte_index+:8] = {8{cfg_spy_req.strb[byte_index]}};
+    for (int byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin
+      strobe_mask[BYTE_W*byte_index+:BYTE_W] = {BYTE_W{cfg_spy_req.strb[byte_index]}};
     end
   end
 
   assign write_bits = cfg_spy_req.wdata & strobe_mask;
+
+  // Played lanes as two register words
+  logic [APB_DATA_W-1:0] play_lanes_low;
+  logic [APB_DATA_W-1:0] play_lanes_high;
+
+  assign {play_lanes_high, play_lanes_low} = SPY_PLAY_LANES_W'(play_lanes_q);
 
   // Read view, also the base of a partial write
   always_comb begin
@@ -161,22 +167,22 @@ module dct_spy
     unique case (target)
       TARGET_CONFIG: begin
         read_value[SPY_ENTRY_W-1:0] = post_count_q;
-        read_value[SPY_CONFIG_TRIG_LANE_ERROR+:TRIGGER_SOURCES] = trigger_enable_q;
+        read_value[SPY_CONFIG_TRIG_LANE_ERROR+:SPY_TRIGGER_SOURCES] = trigger_enable_q;
       end
       TARGET_STATUS: begin
-        read_value[0] = status.armed;
-        read_value[1] = status.triggered;
-        read_value[2] = status.frozen;
-        read_value[3] = status.waiting;
-        read_value[4] = status.playing;
-        read_value[5] = status.busy;
-        read_value[10:8] = status.result;
+        read_value[SPY_STATUS_ARMED] = status.armed;
+        read_value[SPY_STATUS_TRIGGERED] = status.triggered;
+        read_value[SPY_STATUS_FROZEN] = status.frozen;
+        read_value[SPY_STATUS_WAITING] = status.waiting;
+        read_value[SPY_STATUS_PLAYING] = status.playing;
+        read_value[SPY_STATUS_BUSY] = status.busy;
+        read_value[SPY_STATUS_RESULT_LSB+:$bits(dct_play_result_e)] = status.result;
       end
       TARGET_POSITION: begin
-        read_value[5:0]   = position.next;
-        read_value[13:8]  = position.oldest;
-        read_value[21:16] = position.trigger;
-        read_value[30:24] = position.filled;
+        read_value[SPY_POSITION_NEXT_LSB+:SPY_ENTRY_W] = position.next;
+        read_value[SPY_POSITION_OLDEST_LSB+:SPY_ENTRY_W] = position.oldest;
+        read_value[SPY_POSITION_TRIGGER_LSB+:SPY_ENTRY_W] = position.trigger;
+        read_value[SPY_POSITION_FILLED_LSB+:SPY_COUNT_W] = position.filled;
       end
       TARGET_PLAY: begin
         read_value[SPY_ENTRY_W-1:0] = play_first_q;
@@ -184,17 +190,17 @@ module dct_spy
         read_value[SPY_PLAY_LOOP] = play_loop_q;
         read_value[SPY_PLAY_CAPTURE_OUT] = capture_out_q;
       end
-      TARGET_LANES_LO: read_value = 32'(64'(play_lanes_q));
-      TARGET_LANES_HI: read_value = 32'(64'(play_lanes_q) >> 32);
+      TARGET_LANES_LO: read_value = play_lanes_low;
+      TARGET_LANES_HI: read_value = play_lanes_high;
       TARGET_ADDR: begin
         read_value[LANE_FIELD_W-1:0] = address_q.lane;
         read_value[SPY_ADDR_WORD_LSB+:WORD_W] = address_q.word;
         read_value[SPY_ADDR_ENTRY_LSB+:SPY_ENTRY_W] = address_q.entry;
         read_value[SPY_ADDR_RING] = address_q.ring;
       end
-      TARGET_DATA_LO: read_value = hold_q[31:0];
-      TARGET_DATA_HI: read_value = hold_q[63:32];
-      TARGET_DATA_VALID: read_value[0] = hold_valid_q;
+      TARGET_DATA_LO: read_value = hold_q[APB_DATA_W-1:0];
+      TARGET_DATA_HI: read_value = hold_q[LANE_WORD_W-1:APB_DATA_W];
+      TARGET_DATA_VALID: read_value[SPY_DATA_VALID_BIT] = hold_valid_q;
       TARGET_TAG: read_value[BCN_W-1:0] = tag_q[tag_entry];
       default: read_value = '0;
     endcase
@@ -209,12 +215,12 @@ module dct_spy
   assign merged_address.ring = merged_value[SPY_ADDR_RING];
 
   // Command checks
-  logic [3:0] command;
-  logic       one_command;
-  logic       arm_ok;
-  logic       trigger_ok;
-  logic       play_ok;
-  logic       stop_ok;
+  logic [SPY_CTRL_W-1:0] command;
+  logic                  one_command;
+  logic                  arm_ok;
+  logic                  trigger_ok;
+  logic                  play_ok;
+  logic                  stop_ok;
 
   assign command = write_bits[SPY_CTRL_STOP:SPY_CTRL_ARM];
   assign one_command = (command & (command - 1'b1)) == '0;
@@ -281,7 +287,7 @@ module dct_spy
       unique case (target)
         TARGET_CONFIG: begin
           post_count_q <= merged_value[SPY_ENTRY_W-1:0];
-          trigger_enable_q <= merged_value[SPY_CONFIG_TRIG_LANE_ERROR+:TRIGGER_SOURCES];
+          trigger_enable_q <= merged_value[SPY_CONFIG_TRIG_LANE_ERROR+:SPY_TRIGGER_SOURCES];
         end
         TARGET_PLAY: begin
           play_first_q  <= merged_value[SPY_ENTRY_W-1:0];
@@ -289,8 +295,8 @@ module dct_spy
           play_loop_q   <= merged_value[SPY_PLAY_LOOP];
           capture_out_q <= merged_value[SPY_PLAY_CAPTURE_OUT];
         end
-        TARGET_LANES_LO: play_lanes_q <= LANES'({64'(play_lanes_q) >> 32, merged_value});
-        TARGET_LANES_HI: play_lanes_q <= LANES'({merged_value, 32'(64'(play_lanes_q))});
+        TARGET_LANES_LO: play_lanes_q <= LANES'({play_lanes_high, merged_value});
+        TARGET_LANES_HI: play_lanes_q <= LANES'({merged_value, play_lanes_low});
         default: begin
         end
       endcase
@@ -327,9 +333,9 @@ module dct_spy
       hold_valid_q <= ring_read_valid;
     end else if (write_ok) begin
       unique case (target)
-        TARGET_DATA_LO: hold_q[31:0] <= merged_value;
-        TARGET_DATA_HI: hold_q[63:32] <= merged_value;
-        TARGET_DATA_VALID: hold_valid_q <= merged_value[0];
+        TARGET_DATA_LO: hold_q[APB_DATA_W-1:0] <= merged_value;
+        TARGET_DATA_HI: hold_q[LANE_WORD_W-1:APB_DATA_W] <= merged_value;
+        TARGET_DATA_VALID: hold_valid_q <= merged_value[SPY_DATA_VALID_BIT];
         default: begin
         end
       endcase
@@ -351,7 +357,7 @@ module dct_spy
         ring_op_q.slot.word <= address_q.word;
         ring_op_q.lane <= address_q.lane;
         ring_op_q.word_valid <= hold_valid_q;
-        ring_op_q.data <= {merged_value, hold_q[31:0]};
+        ring_op_q.data <= {merged_value, hold_q[APB_DATA_W-1:0]};
       end
     end
   end
@@ -402,7 +408,8 @@ module dct_spy
       response_s2 <= response_s1;
       spy_cfg_rsp.done <= response_s2.valid;
       spy_cfg_rsp.error <= response_s2.error;
-      spy_cfg_rsp.rdata <= response_s2.ring_read ? ring_read_data[31:0] : response_s2.rdata;
+      spy_cfg_rsp.rdata <= response_s2.ring_read ? ring_read_data[APB_DATA_W-1:0] :
+          response_s2.rdata;
     end
   end
 
@@ -417,9 +424,10 @@ module dct_spy
       ((cfg_all_event.result == RESULT_MISMATCH) || (cfg_all_event.result == RESULT_UE) ||
        (cfg_all_event.result == RESULT_PAST) || (cfg_all_event.result == RESULT_RESYNC));
   assign memory_ue = (mem_mon_event.cal_ue != '0) || (mem_mon_event.jet_ue != '0);
-  assign event_trigger = (trigger_enable_q[0] && (lnk_mon_lane_error != '0)) ||
-      (trigger_enable_q[1] && lnk_mon_errors.lane_lost) || (trigger_enable_q[2] && memory_ue) ||
-      (trigger_enable_q[3] && commit_failed);
+  assign event_trigger = (trigger_enable_q[SPY_TRIGGER_LANE_ERROR] && (lnk_mon_lane_error != '0))
+      || (trigger_enable_q[SPY_TRIGGER_LANE_LOST] && lnk_mon_errors.lane_lost)
+      || (trigger_enable_q[SPY_TRIGGER_MEM_UE] && memory_ue)
+      || (trigger_enable_q[SPY_TRIGGER_COMMIT_FAIL] && commit_failed);
 
   logic      ctrl_ring_capture_s1;
   spy_slot_t ctrl_ring_capture_slot_s1;

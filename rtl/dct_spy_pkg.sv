@@ -28,6 +28,33 @@ package dct_spy_pkg;
   localparam int LANE_FIELD_W = 6;
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(WORDS_PER_XING - 1);
 
+  // Lane of a data SRAM row and of the output ring row
+  localparam int SRAM_LANE_W = $clog2(LANES_PER_SRAM);
+  localparam int OUT_LANE_W = $clog2(OUT_LANES);
+
+  // Register fields that dct_pkg leaves to the spy
+  localparam int SPY_CTRL_W = SPY_CTRL_STOP + 1;
+  localparam int SPY_STATUS_ARMED = 0;
+  localparam int SPY_STATUS_TRIGGERED = 1;
+  localparam int SPY_STATUS_FROZEN = 2;
+  localparam int SPY_STATUS_WAITING = 3;
+  localparam int SPY_STATUS_PLAYING = 4;
+  localparam int SPY_STATUS_BUSY = 5;
+  localparam int SPY_STATUS_RESULT_LSB = 8;
+  localparam int SPY_POSITION_NEXT_LSB = 0;
+  localparam int SPY_POSITION_OLDEST_LSB = 8;
+  localparam int SPY_POSITION_TRIGGER_LSB = 16;
+  localparam int SPY_POSITION_FILLED_LSB = 24;
+  localparam int SPY_DATA_VALID_BIT = 0;
+  localparam int SPY_PLAY_LANES_W = 2 * APB_DATA_W;
+
+  // Trigger enables, in SPY_CONFIG from SPY_CONFIG_TRIG_LANE_ERROR on
+  localparam int SPY_TRIGGER_LANE_ERROR = 0;
+  localparam int SPY_TRIGGER_LANE_LOST = 1;
+  localparam int SPY_TRIGGER_MEM_UE = 2;
+  localparam int SPY_TRIGGER_COMMIT_FAIL = 3;
+  localparam int SPY_TRIGGER_SOURCES = 4;
+
   // One word position of a ring
   typedef struct packed {
     logic [SPY_ENTRY_W-1:0] entry;

@@ -313,13 +313,13 @@ module dct_spy_ring
 
   // Window read and merge
   logic [COLUMN_W-1:0] op_column;
-  logic [1:0] op_position;
+  logic [SRAM_LANE_W-1:0] op_position;
   logic [GROUP_W-1:0] op_group;
   logic [DATA_SRAM_W-1:0] op_row;
   logic [LANE_WORD_W-1:0] op_word;
 
-  assign op_column = COLUMN_W'(op_s2.lane[LANE_FIELD_W-1:2]);
-  assign op_position = op_s2.lane[1:0];
+  assign op_column = COLUMN_W'(op_s2.lane[LANE_FIELD_W-1:SRAM_LANE_W]);
+  assign op_position = op_s2.lane[SRAM_LANE_W-1:0];
   assign op_group = word_group(op_s2.slot.word);
   localparam int COLUMN_SLOTS = 1 << COLUMN_W;
   localparam int LANE_SLOTS = 1 << LANE_FIELD_W;
@@ -340,7 +340,7 @@ module dct_spy_ring
 
   always_comb begin
     if (op_s2.ring) begin
-      op_word = op_out_row[op_s2.lane[0]*LANE_WORD_W+:LANE_WORD_W];
+      op_word = op_out_row[op_s2.lane[OUT_LANE_W-1:0]*LANE_WORD_W+:LANE_WORD_W];
     end else begin
       op_word = op_row[op_position*LANE_WORD_W+:LANE_WORD_W];
     end

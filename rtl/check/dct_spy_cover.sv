@@ -7,30 +7,29 @@ module dct_spy_cover
   import dct_pkg::*;
   import dct_spy_pkg::*;
 #(
-    parameter  int LANES           = 36,
-    localparam int TRIGGER_SOURCES = 4
+    parameter int LANES = 36
 ) (
     input logic clk,
     input logic rst_n,
 
     // Register window
-    input dct_reg_req_t                       cfg_spy_req,
-    input logic                               error,
-    input logic                               step,
-    input logic                               command_arm,
-    input logic                               command_trigger,
-    input logic                               command_stop,
-    input logic         [    SPY_CTRL_STOP:0] command,
-    input logic                               one_command,
-    input logic                               status_busy,
-    input logic         [    SPY_ENTRY_W-1:0] address_entry,
-    input logic         [         WORD_W-1:0] address_word,
-    input logic         [   LANE_FIELD_W-1:0] address_lane,
-    input logic                               address_ring,
-    input logic         [    SPY_ENTRY_W-1:0] post_count_q,
-    input logic         [TRIGGER_SOURCES-1:0] trigger_enable_q,
-    input logic                               capture_out_q,
-    input logic         [          LANES-1:0] play_lanes_q,
+    input dct_reg_req_t                           cfg_spy_req,
+    input logic                                   error,
+    input logic                                   step,
+    input logic                                   command_arm,
+    input logic                                   command_trigger,
+    input logic                                   command_stop,
+    input logic         [         SPY_CTRL_W-1:0] command,
+    input logic                                   one_command,
+    input logic                                   status_busy,
+    input logic         [        SPY_ENTRY_W-1:0] address_entry,
+    input logic         [             WORD_W-1:0] address_word,
+    input logic         [       LANE_FIELD_W-1:0] address_lane,
+    input logic                                   address_ring,
+    input logic         [        SPY_ENTRY_W-1:0] post_count_q,
+    input logic         [SPY_TRIGGER_SOURCES-1:0] trigger_enable_q,
+    input logic                                   capture_out_q,
+    input logic         [              LANES-1:0] play_lanes_q,
 
     // Trigger sources
     input logic [LANES-1:0] lnk_mon_lane_error,
@@ -89,19 +88,19 @@ module dct_spy_cover
 
   c_spy_trigger_lane_error :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ready_to_trigger && trigger_enable_q[0] && (lnk_mon_lane_error != '0));
+      ready_to_trigger && trigger_enable_q[SPY_TRIGGER_LANE_ERROR] && (lnk_mon_lane_error != '0));
 
   c_spy_trigger_lane_lost :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ready_to_trigger && trigger_enable_q[1] && lane_lost);
+      ready_to_trigger && trigger_enable_q[SPY_TRIGGER_LANE_LOST] && lane_lost);
 
   c_spy_trigger_mem_ue :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ready_to_trigger && trigger_enable_q[2] && memory_ue);
+      ready_to_trigger && trigger_enable_q[SPY_TRIGGER_MEM_UE] && memory_ue);
 
   c_spy_trigger_commit_fail :
   cover property (@(posedge clk) disable iff (!rst_n)
-      ready_to_trigger && trigger_enable_q[3] && commit_failed);
+      ready_to_trigger && trigger_enable_q[SPY_TRIGGER_COMMIT_FAIL] && commit_failed);
 
   // Post-trigger count and the ring (top_spy_capture_register)
   c_spy_post_count_0 :
