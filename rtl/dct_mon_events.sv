@@ -186,8 +186,7 @@ module dct_mon_events
   logic [     MON_STATUS_W-1:0]            status_q;
   logic                                    stage2_busy;
 
-  assign stage2_busy = (inc_q != '0) || (lane_bad_q != '0) || (lane_lost_q != '0)
-      || (status_q != '0);
+  assign stage2_busy = (inc_q != '0) || (status_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
