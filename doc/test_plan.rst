@@ -1301,13 +1301,127 @@ and every APB response matching the model, every ring word read matching the
 testbench's record and a latency of exactly 72 cycles. ``top_spy_ring_words``
 was added after that run.
 
+Tau finder
+----------
+
+The tau tests (``dv/tb/tests_tau.cpp``) place towers by hand under unity
+tables, so that the tower total T of a tower is the sum of its two raw
+layers. The model compares every frame as usual. On top of that, each test
+works out word 7 of every crossing it planned from `Taus` and `Sorting` of the
+interface specification and checks it: which core towers seed, the record of
+each seed (C3, the N and S strips, C, the 7 x 7 sum W and I give ET, iso and
+side), the rank order and the empty ranks after the last tau. The stimulus is
+built so that only the towers it names can seed, because every other core
+tower is below TAU_SEED_THR or sits in the footprint of a larger tower. When
+a crossing is planned, its seeds are run through the seed rule and its
+expected records are compared with any record that the specification gives
+as a number, so a placement mistake shows up as a test error and not as a
+fault of the design. Where the specification or the design review gives a
+number, such as the worked example's record 0xE14080, the test also looks for
+exactly that record.
+
+The test finds the crossing of a frame from the cycle of its first word. Lane
+0 runs at skew 0, so the first output word of crossing k comes 84 cycles
+after the lanes start sending its word 0 (eight words, four cycles to the
+alignment point and the latency of 72), and the header BCN must match. A
+crossing is checked only when its frame carries the epoch of the
+configuration that the crossing was planned for, and the test fails unless
+every planned crossing has been checked by the end. In a frame whose lane-bad
+map names a lane, the 16 towers of that lane count as zero, and with MEM_UE
+set the four towers of the uncorrectable CAL row count as zero, as
+`Calibration` and `Taus` require. The map and MEM_UE are compared with the
+model like every other field.
+
+In every frame of every tau test, header bit 6 and ``CAPS.TAU`` must equal
+TAU_EN of the build, word 7 must be zero without the tau finder, and bits
+[63:48] of word 7 must be zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 12 18
+
+   * - Test
+     - What it covers
+     - Review finding
+     - Builds
+   * - ``top_tau_split``
+     - The review's split deposit, T = 60 at core (5, P) with 40 or 60 at
+       (5, P - 2), with and without 20 between them, gives one tau at
+       (5, P) of ET 100, 120 or 140. The worked example of the specification
+       and its variant with 40 at (5, 6). Equal-energy pairs at each of the
+       14 offsets of the 3 x 5 footprint give one tau at the upper tower,
+       and pairs at five offsets just outside it give two. The first tower
+       takes each parity of the 2 x 2 blocks, or sits on a core edge with its
+       partner free to fall into the halo, where it cannot seed.
+     - T1
+     - full, CORE 8
+   * - ``top_tau_strip_tie``
+     - N == S at zero and above zero (side 1), N = S + 1 (side 1) and
+       N = S - 1 (side 0), each strip sum spread over its three towers
+     - none
+     - CORE 8
+   * - ``top_tau_edges``
+     - Seeds on the four core corners, and one seed 0 to 3 towers in from
+       each edge, with every halo tower nonzero at levels up to 3, 60 and 900
+       and core noise below TAU_SEED_THR
+     - none
+     - full, CORE 8
+   * - ``top_tau_saturated``
+     - Saturated towers everywhere, where nothing seeds because every tower
+       has an equal tower above it. A plateau at 2045 with seeds at 2046
+       (ET 16383). Isolated deposits with C of 16382, 16383, 16384 and
+       24541. Then tables with gain 511 that saturate every tower of a busy
+       crossing. The latency is exactly 72 cycles on every frame.
+     - none
+     - full, CORE 8
+   * - ``top_tau_errors``
+     - A bad frame (CRC, or a word with valid low) in every other crossing
+       on the lane of a seed, of its footprint or of its isolation ring. A
+       masked lane under a seed. An uncorrectable CAL row of the active bank
+       under a seed, its strip or its ring, which the next commit leaves
+       behind in the old bank.
+     - none
+     - CORE 8
+   * - ``top_tau_iso_boundary``
+     - Four parameter sets written to the shadow bank and committed: I at
+       TAU_ISO_FLOOR and one above it, ``I * 128 == C * TAU_ISO_RATIO`` with
+       one more on I or one less on C, the ratio at 0xFF, floor and ratio at
+       0, and the floor at 0xFFFF against I = 65535 and 65536 from corner
+       seeds whose isolation rings reach into the halo
+     - none
+     - CORE 8
+   * - ``top_tau_order``
+     - Single-tower seeds on a lattice 2 apart in eta and 3 in phi (up to 48
+       at CORE 16): all of equal ET, where the four lowest slots must win,
+       three ET levels with ties, random ETs, and 0 to 6 seeds, so that the
+       ranks after the last tau are empty
+     - none
+     - full
+   * - ``top_tau_back_to_back``
+     - Random tau-like crossings back to back, with towers only in core rows
+       12 to 15 of one crossing and 1 to 5 of the next (the last 4 and the
+       first 5 core rows at CORE 8). Every tau must come from a row of its
+       own crossing, and at least half of the crossings must give one.
+     - T2
+     - full, CORE 8
+   * - ``top_tau_lite``, ``top_tau_notau``
+     - One to four taus in every crossing under two commits that change the
+       three tau words, so the checksum covers 12 parameter words in both
+       builds. ``CAPS.TAU``, header bit 6 and word 7 follow the build.
+     - T3, T4
+     - lite, CORE 8 without the tau finder
+
+The build without the tau finder (``build/tb-notau``) is the CORE 8 build
+with the spy left out and TAU_EN = 0. It is part of ``make test`` and of the
+coverage data like the other three.
+
 Cover points
 ------------
 
 ``make coverage`` reports every cover property of ``rtl/check/dct_cover.sv``
 (bound into dct_top) and ``rtl/check/dct_spy_cover.sv`` (bound into dct_spy,
-so only in the full and CORE 8 builds) as hit or missed, merged over the three
-coverage builds. A missed point fails the target. The points of the spy and
+so only in the full and CORE 8 builds) as hit or missed, merged over the four
+testbench builds. A missed point fails the target. The points of the spy and
 the monitor are listed below with the test that must reach them. The earlier
 points of ``dct_cover.sv`` name their tests in the file.
 
@@ -1426,9 +1540,9 @@ repeated from the repository.
 Running a test
 --------------
 
-``make tb-bins`` builds the three testbenches (``build/tb-full``,
-``build/tb-lite`` and ``build/tb-core8``), and ``make test`` runs them with the
-rest of the suite. A single test runs as, for example::
+``make tb-bins`` builds the four testbenches (``build/tb-full``,
+``build/tb-lite``, ``build/tb-core8`` and ``build/tb-notau``), and ``make test``
+runs them with the rest of the suite. A single test runs as, for example::
 
    build/tb-core8/Vdct_tb +test=top_rollback +seed=16 +verbose
 

@@ -576,7 +576,7 @@ void test_tau_split(Bench& bench) {
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
-  while (next < queue.size() && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (next < queue.size()) checker.run(8);
   active = false;
   checker.finish("top_tau_split", static_cast<int>(queue.size() / kTopTaus));
   if (next < queue.size()) bench.error("pair sweep did not finish");
@@ -633,7 +633,7 @@ void test_tau_strip_tie(Bench& bench) {
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
-  while (clusters < kClusters && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (clusters < kClusters) checker.run(8);
   active = false;
   checker.finish("top_tau_strip_tie", kClusters / kTopTaus);
 }
@@ -707,7 +707,7 @@ void test_tau_edges(Bench& bench) {
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
-  while (placed < kCrossings && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (placed < kCrossings) checker.run(8);
   active = false;
   checker.finish("top_tau_edges", kCrossings - 8);
 }
@@ -781,7 +781,7 @@ void test_tau_saturated(Bench& bench) {
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
-  while (made < kCrossings && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (made < kCrossings) checker.run(8);
 
   // highest gain and no pedestal saturate every tower with an input of 257 or more
   Config config = unity_config(core);
@@ -799,7 +799,7 @@ void test_tau_saturated(Bench& bench) {
   unity = false;
   active = true;
   made = 0;
-  while (made < kCrossings / 2 && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (made < kCrossings / 2) checker.run(8);
   active = false;
   checker.finish("top_tau_saturated", kCrossings);
 }
@@ -1018,7 +1018,7 @@ void test_tau_iso_boundary(Bench& bench) {
     next_case = 0;
     current = &set;
     // every case twice, one to four of them a crossing
-    while (next_case < 2 * set.cases.size() && bench.cycle() < bench.options().max_cycles) checker.run(2);
+    while (next_case < 2 * set.cases.size()) checker.run(2);
     ++rounds;
   }
   current = nullptr;
@@ -1068,7 +1068,7 @@ void test_tau_order(Bench& bench) {
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
-  while (made < kCrossings && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (made < kCrossings) checker.run(8);
   active = false;
   checker.finish("top_tau_order", kCrossings - 8);
 }
@@ -1124,7 +1124,7 @@ void test_tau_back_to_back(Bench& bench) {
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
-  while (made < kCrossings && bench.cycle() < bench.options().max_cycles) checker.run(8);
+  while (made < kCrossings) checker.run(8);
   active = false;
   checker.finish("top_tau_back_to_back", kCrossings - 8);
   if (kTauBuilt && with_taus < checker.checked() / 2)
