@@ -1332,9 +1332,9 @@ set the four towers of the uncorrectable CAL row count as zero, as
 `Calibration` and `Taus` require. The map and MEM_UE are compared with the
 model like every other field.
 
-In every frame of every tau test, header bit 6 and ``CAPS.TAU`` must equal
-TAU_EN of the build, word 7 must be zero without the tau finder, and bits
-[63:48] of word 7 must be zero.
+The output monitor checks header bit 6 and word 7 against TAU_EN of the build
+in every frame of every test, and each tau test reads ``CAPS.TAU`` after the
+lock.
 
 .. list-table::
    :header-rows: 1

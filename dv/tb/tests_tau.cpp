@@ -14,15 +14,10 @@
 #include "scenario.h"
 #include "stimulus.h"
 
-#ifndef TB_TAU_EN
-#error "every testbench build defines TB_TAU_EN"
-#endif
-
 namespace tb {
 
 namespace {
 
-constexpr bool kTauBuilt = TB_TAU_EN != 0;
 constexpr int kHalo = 4;
 constexpr int kTopTaus = 4;
 constexpr uint32_t kEtLimit = 16383;
@@ -257,15 +252,6 @@ void TauChecker::scan() {
     const dct::FrameWords& frame = seen.words;
     uint64_t header = frame.lane0[0];
     ++headers_;
-    for (int lane = 0; lane < 2; ++lane) {
-      const auto& words = lane ? frame.lane1 : frame.lane0;
-      if (((words[0] >> 6) & 1u) != uint64_t{kTauBuilt})
-        bench_.error("header TAU bit " + std::to_string((words[0] >> 6) & 1u) + " on lane " + std::to_string(lane) +
-                     " in a build with TAU_EN " + std::to_string(TB_TAU_EN));
-      if (!kTauBuilt && words[7]) bench_.error("word 7 of lane " + std::to_string(lane) + " is " + hex(words[7]) +
-                                               " in the build without the tau finder");
-      if (words[7] >> 48) bench_.error("word 7 bits 63:48 of lane " + std::to_string(lane) + " not zero");
-    }
     if (!lanes.running() || seen.cycle < lanes.base() + kFrameLead) continue;
     uint64_t offset = seen.cycle - lanes.base() - kFrameLead;
     uint64_t crossing = offset / 9;
@@ -287,7 +273,7 @@ void TauChecker::scan() {
 }
 
 void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWords& frame) {
-  if (!kTauBuilt) return;
+  if (!bench_.tau()) return;
   const int core = bench_.core();
   const auto words = tau_words(frame);
   std::string where = "crossing " + std::to_string(crossing) + " (BCN " +
@@ -366,9 +352,9 @@ void tau_bring_up(Bench& bench, TauChecker& checker) {
   bring_up(bench, kOrbit, [](int lane) { return lane % 3; });
   checker.start();
   uint32_t caps = bench.read(DCT_REG_CAPS);
-  if (((caps & DCT_CAPS_TAU) != 0) != kTauBuilt)
+  if (((caps & DCT_CAPS_TAU) != 0) != bench.tau())
     bench.error("CAPS.TAU reads " + std::to_string((caps & DCT_CAPS_TAU) != 0) + " in a build with TAU_EN " +
-                std::to_string(TB_TAU_EN));
+                std::to_string(bench.tau()));
 }
 
 // Tables and parameters into the shadow, the tau words over APB, then the commit
@@ -1127,7 +1113,7 @@ void test_tau_back_to_back(Bench& bench) {
   while (made < kCrossings) checker.run(8);
   active = false;
   checker.finish("top_tau_back_to_back", kCrossings - 8);
-  if (kTauBuilt && with_taus < checker.checked() / 2)
+  if (bench.tau() && with_taus < checker.checked() / 2)
     bench.error("only " + std::to_string(with_taus) + " of " + std::to_string(checker.checked()) +
                 " crossings gave a tau");
 }
