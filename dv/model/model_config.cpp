@@ -18,8 +18,11 @@ constexpr uint32_t kResultCancelled = DCT_RESULT_CANCELLED;
 constexpr uint32_t kResultRollback = DCT_RESULT_ROLLBACK;
 constexpr int kDrainCrossings = 9;
 constexpr uint64_t kMemDecodeCycles = 6;  // a read's event cycle E is I + 6
+constexpr int kParamWords = DCT_PARAM_WORDS;
+// The PARAM block goes into the CRC one word a cycle from I_L + 6, so Q is I_L + 18
+constexpr uint64_t kCheckAfterLast = 6 + kParamWords;
 
-const uint32_t kParamWidth[9] = {8, 10, 8, 8, 11, 8, 11, 16, 7};
+const uint32_t kParamWidth[kParamWords] = {8, 10, 8, 8, 11, 8, 11, 16, 7, 11, 16, 8};
 
 uint32_t strobe_mask(uint8_t strb) {
   uint32_t mask = 0;
@@ -58,14 +61,16 @@ ApbResult read_response(uint32_t value, uint32_t mask = 0xFFFFFFFFu) {
 }  // namespace
 
 uint32_t Params::word(int index) const {
-  const uint32_t* fields[9] = {&epoch, &eg_seed_thr, &eg_he_ratio, &eg_iso_ratio, &jet_seed_thr,
-                               &pu_factor, &sum_tower_thr, &ht_thr, &phi_offset};
+  const uint32_t* fields[kParamWords] = {&epoch,        &eg_seed_thr,  &eg_he_ratio,   &eg_iso_ratio,
+                                         &jet_seed_thr, &pu_factor,    &sum_tower_thr, &ht_thr,
+                                         &phi_offset,   &tau_seed_thr, &tau_iso_floor, &tau_iso_ratio};
   return *fields[index];
 }
 
 void Params::set_word(int index, uint32_t value) {
-  uint32_t* fields[9] = {&epoch, &eg_seed_thr, &eg_he_ratio, &eg_iso_ratio, &jet_seed_thr,
-                         &pu_factor, &sum_tower_thr, &ht_thr, &phi_offset};
+  uint32_t* fields[kParamWords] = {&epoch,        &eg_seed_thr,  &eg_he_ratio,   &eg_iso_ratio,
+                                   &jet_seed_thr, &pu_factor,    &sum_tower_thr, &ht_thr,
+                                   &phi_offset,   &tau_seed_thr, &tau_iso_floor, &tau_iso_ratio};
   *fields[index] = value & ((1u << kParamWidth[index]) - 1);
 }
 
@@ -167,7 +172,7 @@ uint32_t DctModel::walk_crc(int bank, bool& ue) const {
       for (int w = 0; w < 7; ++w) feed(codec::get_field(data, 32 * w, w == 6 ? 30 : 32));
     }
   }
-  for (int w = 0; w < 9; ++w) feed(params_[bank].word(w));
+  for (int w = 0; w < kParamWords; ++w) feed(params_[bank].word(w));
   return crc;
 }
 
@@ -320,6 +325,7 @@ void DctModel::phase0_tick() {
 void DctModel::swap_banks(bool by_commit) {
   bank_.active ^= 1;
   bank_.drain_count = kDrainCrossings;
+  bank_.swap_phase0 = before(now_, static_cast<uint64_t>(walk_shift()));
   bank_.swapped_since_reset = true;
   bank_.dirty = false;
   if (by_commit) {
@@ -357,8 +363,9 @@ void DctModel::commit_finish(uint32_t result, uint64_t late, uint64_t early) {
 // Checksum walk, by the cycle rules of the specification. A walk waits for
 // the shadow to leave use (W), is granted the port from W + 1 once no APB
 // transfer is in its access phase and no earlier walk holds it (G), and reads
-// one row in every cycle of phases 0 to 7 from G + 2. The check is made in
-// Q = I_L + 15 and shows from Q + 1.
+// one row in every cycle of phases 0 to 7 from G + 2. The 12 PARAM words
+// follow in I_L + 6 to I_L + 17, the check is made in Q = I_L + 18 and shows
+// from Q + 1.
 //
 // Walk cycles are specification cycles. The model's phase counter, however,
 // runs phase0_offset - 2 cycles behind (one cycle once the offset has been
@@ -454,12 +461,13 @@ void DctModel::walk_cycle() {
         }
         break;
       case WalkStage::kCheck:
-        if (now_ == walk.last + 15 + shift) walk_check(walk);
+        if (now_ == walk.last + kCheckAfterLast + shift) walk_check(walk);
         break;
     }
     reading |= walk.stage == WalkStage::kReading || walk.stage == WalkStage::kWaitGrant;
   }
-  while (!walks_.empty() && walks_.front().stage == WalkStage::kCheck && now_ >= walks_.front().last + 15 + shift)
+  while (!walks_.empty() && walks_.front().stage == WalkStage::kCheck &&
+         now_ >= walks_.front().last + kCheckAfterLast + shift)
     walks_.pop_front();
 }
 
@@ -488,7 +496,7 @@ void DctModel::walk_read(WalkRun& walk) {
 }
 
 void DctModel::walk_check(WalkRun& walk) {
-  for (int w = 0; w < 9; ++w) {
+  for (int w = 0; w < kParamWords; ++w) {
     uint32_t word = params_[walk.bank].word(w);
     uint8_t bytes[4] = {static_cast<uint8_t>(word), static_cast<uint8_t>(word >> 8),
                         static_cast<uint8_t>(word >> 16), static_cast<uint8_t>(word >> 24)};
@@ -507,7 +515,7 @@ void DctModel::walk_check(WalkRun& walk) {
     result = kResultPast;
   }
   walk.for_commit = false;
-  uint64_t shown = walk.last + 16;
+  uint64_t shown = walk.last + kCheckAfterLast + 1;
   decision_ = {true, result, shown, walk.crc, !walk.ue};
   if (result && ue_window_ && spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL))
     note_problem("a UE result that a scrub read may show early, with the commit-fail trigger enabled");
@@ -522,7 +530,7 @@ void DctModel::open_ue_window(const WalkRun& walk) {
   if (ue_window_) return;
   ue_window_ = true;
   ue_early_ = walk.last + 6;
-  ue_late_ = walk.last + 16;
+  ue_late_ = walk.last + kCheckAfterLast + 1;
 }
 
 bool DctModel::commit_ue_certain() const {
@@ -629,7 +637,8 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   value |= static_cast<uint32_t>(commit_ != CommitState::kIdle) << 1;
   value |= static_cast<uint32_t>(commit_ == CommitState::kArmed) << 2;
   value |= static_cast<uint32_t>(bank_.rollback_pending) << 3;
-  value |= static_cast<uint32_t>(bank_.drain_count > 0) << 4;
+  bool in_use = transfer_access_ > bank_.swap_phase0 && drain_refuses(transfer_access_);
+  value |= static_cast<uint32_t>(in_use) << 4;
   value |= static_cast<uint32_t>(bank_.configured[bank_.active]) << 5;
   value |= static_cast<uint32_t>(bank_.dirty) << 6;
   value |= (bank_.result & 0xFu) << 8;
@@ -640,7 +649,7 @@ uint32_t DctModel::cfg_status(uint32_t& mask) const {
   bool bc0_near = cal_bcn_ == 0 || cal_bcn_ + 1 >= orbit_len_;
   bool swap_near = commit_ == CommitState::kArmed || bank_.rollback_pending || recent(config_changed_, phase_slack_ + 1);
   if (near_phase0() && bc0_near && swap_near) mask &= ~0x00FF0F7Fu;
-  if (near_phase0() && (bank_.drain_count == 1 || recent(config_changed_, phase_slack_ + 1))) mask &= ~0x10u;
+  if (near_phase0() && config_changed_ != drain_end_ && recent(config_changed_, phase_slack_ + 1)) mask &= ~0x10u;
   if (commit_doomed_) mask &= ~0x00000F06u;
   if (commit_uncertain_) mask &= ~0x00FF0F7Fu;
   if (ue_window_ && now_ + 1 >= ue_early_ && now_ <= ue_late_ + 1) mask &= ~0x00000F06u;
@@ -824,9 +833,24 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
           if (walk.stage == WalkStage::kReading && edge >= walk.read_from) port_held = true;
           if (walk.stage == WalkStage::kCheck && edge <= walk.last + 6) port_held = true;
         }
-        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || !locked_ ||
+        // A swap at P0_b is seen by a ROLLBACK with access cycle P0_b as
+        // still pending, although the model has made it already.
+        bool swapping = bank_.swapped_since_reset && transfer_access_ <= bank_.swap_phase0;
+        if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || swapping ||
             port_held)
           return error_response();
+        // LOCKED rises a few cycles after the lock decision that the model
+        // takes, in a cycle the specification does not give, so the design
+        // decides a ROLLBACK close to it.
+        bool lock_open = (locked_ && edge <= lock_cycle_ + 4) || (!locked_ && collecting_ && now_ >= collect_start_ + 6);
+        if (lock_open && seen_slverr >= 0) {
+          ApbResult followed = seen_slverr ? error_response() : ok;
+          followed.slverr_known = false;
+          if (seen_slverr) return followed;
+          ok = followed;
+        } else if (!locked_) {
+          return error_response();
+        }
         bank_.rollback_pending = true;
         pending_since_ = edge;
         config_changed_ = edge;
@@ -856,17 +880,26 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
   return result;
 }
 
-// Shadow-side access rule shared by table, parameter and clear writes. Near
-// the end of a drain the model cannot tell on which side of the phase 0 the
-// design decided, so it follows the response the harness saw.
+// The old bank is in use from P0_s + 1 to P0_(s+9), and a shadow-side write
+// is checked in its access cycle. drain_end_ is the model's cycle of
+// P0_(s+9), which runs walk_shift() cycles behind the specification.
+bool DctModel::drain_refuses(uint64_t access) const {
+  if (bank_.drain_count > 0) return true;
+  return drain_end_ != 0 && access + static_cast<uint64_t>(walk_shift()) <= drain_end_;
+}
+
+// Shadow-side access rule shared by table, parameter and clear writes. Right
+// after a commit has failed the model cannot tell whether the design still
+// counted the shadow as locked, so it follows the response the harness saw.
 ApbResult DctModel::shadow_write_check(int bank, int seen_slverr) const {
   ApbResult result;
   result.rdata_mask = 0;
-  bool refused = bank == bank_.active || bank_.drain_count > 0 || shadow_locked();
-  bool open = bank != bank_.active && !shadow_locked() &&
-              ((bank_.drain_count == 1 && near_phase0()) ||
-               (bank_.drain_count == 0 && recent(config_changed_, phase_slack_)));
-  if (commit_uncertain_) open = true;
+  bool draining = drain_refuses(transfer_access_);
+  bool refused = bank == bank_.active || draining || shadow_locked();
+  bool open = bank != bank_.active && !shadow_locked() && !draining && config_changed_ != drain_end_ &&
+              recent(config_changed_, phase_slack_);
+  // a commit doomed by the scrub bound may still lock the shadow in the design
+  if (commit_uncertain_ || commit_doomed_) open = true;
   if (open) {
     result.slverr_known = false;
     if (seen_slverr >= 0) refused = seen_slverr != 0;
