@@ -357,14 +357,14 @@ void tau_bring_up(Bench& bench, TauChecker& checker) {
                 std::to_string(bench.tau()));
 }
 
-// Tables and parameters into the shadow, the tau words over APB, then the commit
+// Tables and parameters into the shadow, the tau words read back, then the commit
 void configure_tau(Bench& bench, Config config, uint32_t epoch, const TauParams& tau, int apb_rows = 8) {
   config.params.epoch = epoch;
+  config.params.tau_seed_thr = tau.seed_thr;
+  config.params.tau_iso_floor = tau.iso_floor;
+  config.params.tau_iso_ratio = tau.iso_ratio;
   bench.load_shadow(config, apb_rows);
   const uint16_t base = static_cast<uint16_t>(DCT_REG_PARAM(bench.shadow_bank()));
-  bench.expect_write(static_cast<uint16_t>(base + DCT_PAR_TAU_SEED_THR), tau.seed_thr, false, "TAU_SEED_THR");
-  bench.expect_write(static_cast<uint16_t>(base + DCT_PAR_TAU_ISO_FLOOR), tau.iso_floor, false, "TAU_ISO_FLOOR");
-  bench.expect_write(static_cast<uint16_t>(base + DCT_PAR_TAU_ISO_RATIO), tau.iso_ratio, false, "TAU_ISO_RATIO");
   bench.read(static_cast<uint16_t>(base + DCT_PAR_TAU_SEED_THR));
   bench.read(static_cast<uint16_t>(base + DCT_PAR_TAU_ISO_FLOOR));
   bench.read(static_cast<uint16_t>(base + DCT_PAR_TAU_ISO_RATIO));
