@@ -956,7 +956,6 @@ void test_tau_iso_boundary(Bench& bench) {
     Placer placer(core, rng);
     for (int n = 0; n < kTopTaus; ++n) {
       const Case& item = current->cases[next_case % current->cases.size()];
-      ++next_case;
       int eta, phi;
       if (current->corners) {
         eta = n & 1 ? core - 1 : 0;
@@ -965,6 +964,7 @@ void test_tau_iso_boundary(Bench& bench) {
       } else if (!placer.pick_seed(eta, phi, 7, 7)) {
         break;
       }
+      ++next_case;
       // C from the seed, its 3 x 3 and the N strip, S empty so that N wins
       int lowest = static_cast<int>(std::max(threshold, item.cluster / 3 + 1));
       uint32_t peak = static_cast<uint32_t>(pick(rng, std::min(lowest, static_cast<int>(item.cluster)),
