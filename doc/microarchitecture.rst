@@ -187,6 +187,76 @@ in their nine-cycle hold, and its checker asserts that their BCN is the
 crossing's BCN, so a unit that is late or early shows up as an assertion
 failure rather than as a moved frame.
 
+Tau finder
+----------
+
+dct_tau sits beside dct_egm on the calibrated row stream and keeps its
+schedule, so its candidates are complete in the same cycle, P0 + 20 (22), and
+``tau_srt_valid`` rises with ``egm_srt_valid``. In the lite build, which has
+no dct_egm, it keeps the same cycles. The two finders share three modules.
+``dct_step_sequence`` runs eight steps, one a cycle, from the cycle after row
+group 2 (group 4 at CORE 8), takes the crossing's bank tag at the first step
+and holds the sideband from row group 7. The first step group is defined once,
+in ``dct_window_pkg``. ``dct_row_store`` is one eta slice of a row store, and
+``dct_seed_test`` is the local maximum test with its reach as a parameter
+(3 x 3 on ECAL for e/gamma, 3 x 5 on the tower total for taus). The checker of
+dct_tau asserts the step schedule and the distance to the strobe.
+
+A step evaluates ``CORE/8`` core rows. For step s the store presents the
+``CORE/8 + 6`` grid rows of the 7 x 7 windows, from three rows below the
+step's first core row, in cycle P0 + 9 + s (P0 + 11 + s), and the candidates
+of the step reach their slots four cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle of step s
+     - Contents
+   * - s0
+     - P0 + 9 + s
+     - store read of the window rows and the SPIKE flags of the core rows
+   * - s1
+     - + 1
+     - 7-high column sums of every window column, 3-high sums of the
+       cluster columns, the N and S strips, and the seed test over the
+       3 x 5 footprint with TAU_SEED_THR of the crossing's bank
+   * - s2
+     - + 2
+     - W from seven column sums, ``C3 + N`` and ``C3 + S`` side by side,
+       and ``N >= S`` picking C, with TAU_ISO_FLOOR and ``128 +
+       TAU_ISO_RATIO`` registered from the bank tag
+   * - s3
+     - + 3
+     - ``W - C`` against the floor, the ratio test, and ET saturated at
+       16383
+   * - slots
+     - + 4
+     - the candidate in its slot, and after step 7 the strobe with the
+       slot array
+
+The ratio test ``I * 128 <= C * TAU_ISO_RATIO`` is evaluated as
+``W * 128 <= C * (128 + TAU_ISO_RATIO)``, which is the same inequality with
+``I = W - C`` moved across. Its one multiply (15 by 9 bits) then starts from
+registered C and W and does not wait for the subtraction, and the floor test
+subtracts beside it. Synthesized for layout at CORE 8, the multiply with its
+compare takes 1.03 ns from flop to flop at the slow corner before placement.
+
+The store keeps the tower total of grid rows 1 to GRID-2, the rows that a
+7 x 7 window around a core tower can reach. Only the core columns keep a flag,
+and only SPIKE. A row group is written as it arrives, so each row must be read
+for the last time before a later row or the next crossing takes its entry.
+At CORE 16 the 22 rows share 12 entries, row r at entry ``(r - 1) mod 12``.
+Row 9, for example, is read last by step 4 in cycle P0 + 13, and row 21, which
+takes its entry, arrives with group 7 in that same cycle and is written at its
+end. With 11 entries row 20 would take the entry of row 9 one cycle earlier,
+before step 4 reads it. A store of all 24 rows modulo 12, like the e/gamma
+store, fails too, because row 23 takes the entry of row 11 before step 5. At
+CORE 8 the last three steps read after the next crossing's first groups have
+arrived, so every one of the 14 rows keeps its own entry. The unit test runs
+crossings with towers only in the top four core rows followed by crossings
+with towers only in rows 1 to 5, which fail with either of the smaller stores.
+
 Sorter
 ------
 
