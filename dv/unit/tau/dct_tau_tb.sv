@@ -188,7 +188,7 @@ module dct_tau_tb;
   task automatic directed();
     int x, e0, p0;
 
-    // Worked example of the interface specification, and its variant with 40 at (5, 6)
+    // Worked example of the interface specification (Taus), and its variant with 40 at (5, 6)
     for (int variant = 0; variant < 2; variant++) begin
       p0 = (CORE == 16) ? 8 : 4;
       x  = new_crossing(1'b0);
@@ -269,7 +269,8 @@ module dct_tau_tb;
     // C of 16383 and 16384, the last value kept and the first saturated
     for (int above = 0; above < 2; above++) begin
       x = new_crossing(1'b0);
-      for (int dp = -1; dp <= 1; dp++) for (int de = -1; de <= 1; de++) put(x, 4 + de, 4 + dp, 1700);
+      for (int dp = -1; dp <= 1; dp++)
+      for (int de = -1; de <= 1; de++) put(x, 4 + de, 4 + dp, 1700);
       put(x, 4, 4, 2000);
       put(x, 4, 6, 783 + above);
     end
@@ -328,7 +329,7 @@ module dct_tau_tb;
     random_crossings();
     for (int x = 0; x < int'(xings); x++) reference(x);
 
-    // The reference reproduces the worked example of the specification
+    // The reference gives the record 0xE14080 of the worked example in slot 34
     if (CORE == 16 && expected[example[0]][34] != 25'h1_E14080)
       $fatal(1, "reference: worked example gives %h", expected[example[0]][34]);
     if (CORE == 16 && (expected[example[1]][34].et != 150 || expected[example[1]][34].side ||
