@@ -86,9 +86,10 @@ def code_lines(path):
         if re.match(r"^for\s*\(", code):
             continue
 
-        # Parameter checks guard elaboration only
-        following = next((text for text in lines[number:] if text), "")
-        if re.search(r"\$(error|fatal)", code + following):
+        # Parameter checks guard elaboration only. The check's begin may sit on
+        # the line after the condition, so two lines are read ahead.
+        following = " ".join([text for text in lines[number:] if text][:2])
+        if re.search(r"\$(error|fatal)", code + " " + following):
             continue
 
         # Control or datapath, by the statement's target or the branch condition
