@@ -769,6 +769,10 @@ and in the cycles on either side. The ``top_contend_*`` tests
 no test before. Each one sweeps the second request across the boundary and
 checks the outcome both against the model and directly against the rule, so
 that a model with the same mistake as the design would still be caught.
+The four meetings that the specification settled last (a ROLLBACK at the
+phase 0 of a BC0 crossing, a write at the end of a drain, a ROLLBACK before
+the lock crossing and the drain while unlocked) have a test each that runs
+on the CORE 8 and the full build.
 
 Cycles are named as in the specification: ``P0_s`` is the phase 0 of the
 crossing s on which a swap is due, ``R_n`` the cycle in which word 0 of
@@ -896,8 +900,8 @@ walk read and D the cycle in which the post-reset clear is done.
      - every phase 0 is counted, so SHADOW_IN_USE reads 1 in ``P0_(s+9)``
        and 0 from the cycle after, and writes follow it
      - ``top_drain_unlocked`` (RESYNC in ``P0_s - 1``, ``P0_s + 39`` and
-       ``P0_s + 78``, CFG_STATUS and a PARAM write in ``P0_(s+9)`` and the
-       cycle after)
+       ``P0_s + 78``, CFG_STATUS and a PARAM write in ``P0_(s+9)`` to
+       ``P0_(s+9) + 2``)
    * - COMMIT during the drain
      - SHADOW_IN_USE is 1 up to ``P0_(s+9)``, and the walk waits for
        ``W = P0_(s+9) + 1``

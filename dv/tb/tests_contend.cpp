@@ -1128,10 +1128,11 @@ void test_rollback_before_lock(Bench& bench) {
 // block is unlocked, so a resync in the drain neither stops nor restarts it.
 // The relock comes at the next BC0 event, after the drain, and with the lanes
 // unchanged it keeps the phase, so P0_(s+9) stays 81 cycles after P0_s.
-// SHADOW_IN_USE reads 1 in P0_(s+9) and 0 in the cycle after, and a PARAM
-// write to the old bank gets SLVERR in P0_(s+9) and OKAY in the cycle after.
-// The RESYNC comes in the cycle before P0_s, which keeps the swap, in the
-// drain and three cycles before its end.
+// SHADOW_IN_USE reads 1 in P0_(s+9) and 0 from the cycle after, and a PARAM
+// write to the old bank gets SLVERR in P0_(s+9) and OKAY from the cycle
+// after, each probed in P0_(s+9) to P0_(s+9) + 2. The RESYNC comes in the
+// cycle before P0_s, which keeps the swap, in the drain and three cycles
+// before its end.
 void test_drain_unlocked(Bench& bench) {
   lock(bench);
   configure(bench, random_config(bench.rng(), bench.core()), 1);
@@ -1140,7 +1141,7 @@ void test_drain_unlocked(Bench& bench) {
   uint32_t epoch = 0xF0;
   for (int resync : resyncs) {
     for (Probe probe : {Probe::kStatus, Probe::kWrite}) {
-      for (int offset = 0; offset <= 1; ++offset) {
+      for (int offset = 0; offset <= 2; ++offset) {
         wait_shadow_free(bench);
         int old_bank = bench.model().active_bank();
         uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + commit_lead(bench), 0);
