@@ -71,7 +71,7 @@ def test_command(copy, test):
 
 def build_command(copy, command, jobs):
     """The make call that builds what a test command runs, or None if it cannot be told."""
-    binary = re.search(r"build/test-unit/[\w-]+/V\w+", command)
+    binary = re.search(r"build/test-unit/[\w/-]+/V\w+", command)
     if binary:
         return f"make -s --no-print-directory JOBS={jobs} {binary.group()}"
     # A top-level test builds only the testbench it runs, so a mutant on a CORE 8
