@@ -162,9 +162,9 @@ where it differs).
      - k
    * - calibrated row group k (``CAL_LATENCY`` 6)
      - 6 + k
-   * - e/gamma candidates complete
+   * - e/gamma and tau candidates complete
      - 20 (22)
-   * - e/gamma top 12 complete, then held for the jets
+   * - e/gamma top 12 and tau top 4 complete, then held for the jets
      - 30 (31)
    * - JET table reads, slot k of each position in phase k
      - 27 to 34 (27 and 28)
@@ -272,13 +272,18 @@ entries beat it (a thermometer code, since the chunk is sorted), and entry i
 moves down by that count. The chunk entries move the same way, which gives
 each output rank exactly one source. At CORE 8 the chunks are two slots.
 
-The e/gamma list is complete 10 cycles after ``egm_srt_valid`` (9 at CORE 8)
-and the jet list 26 cycles after it (18 at CORE 8), the same for every
-crossing, so the e/gamma list waits in a fixed delay made of registers that
-each hold it for one crossing (two at CORE 16, one at CORE 8). The checker
-asserts the distance of 21 cycles (13) between ``egm_srt_valid`` and
-``jet_all_valid`` of the same crossing and compares the list with a top 12
-that it ranks itself.
+The tau list is built the same way by a second instance of the chunk merge
+(``dct_srt_list``) with a list length of 4. It reads the tau slots that
+dct_tau holds, has its own done strobe and hold registers, and is built
+whenever ``TAU_EN`` is set, so the lite build without e/gamma keeps it.
+
+Both lists are complete 10 cycles after their strobe (9 at CORE 8) and the
+jet list 26 cycles after it (18 at CORE 8), the same for every crossing, so
+each list waits in a fixed delay made of registers that each hold it for one
+crossing (two at CORE 16, one at CORE 8). The checker asserts the distance
+of 21 cycles (13) between each strobe and ``jet_all_valid`` of the same
+crossing and compares each list with a top 12 or top 4 that it ranks
+itself.
 
 Link timing
 -----------
