@@ -7,14 +7,10 @@
 module dct_cal
   import dct_pkg::*;
 #(
-    parameter  int CORE        = 16,
-    localparam int GRID        = CORE + 2 * HALO,
-    localparam int TPC         = GRID * GRID / 8,
-    localparam int POS         = GRID * GRID / 32,
-    // Phase 0 to row group 0 at the output, for the units downstream
-    /* verilator lint_off UNUSEDPARAM */
-    localparam int CAL_LATENCY = MEM_RD_LATENCY + 2
-    /* verilator lint_on UNUSEDPARAM */
+    parameter  int CORE = 16,
+    localparam int GRID = CORE + 2 * HALO,
+    localparam int TPC  = GRID * GRID / 8,
+    localparam int POS  = GRID * GRID / 32
 ) (
     input logic clk,
     input logic rst_n,

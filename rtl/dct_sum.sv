@@ -39,15 +39,12 @@ module dct_sum
   localparam int JET_PARTS = (JET_SLOTS + 3) / 4;
   localparam int HALF_RING = PHI_RING_ROWS / 2;
 
-  // Crossing schedule in cycles after the CAL read of row group 0. The JET table
-  // reads of a crossing take one slot per position and phase from the phase 8 two
-  // crossings later, and its jets leave dct_jet three cycles after the last answer.
-  localparam int CAL_LATENCY = MEM_RD_LATENCY + 2;
+  // Crossing schedule in cycles after P0
   localparam int MET_STAGES = 5;
+  localparam int MHT_STAGES = 4;
   localparam int CORDIC_LATENCY = 11;
-  localparam int MET_READY = CAL_LATENCY + ROW_GROUPS - 1 + MET_STAGES + CORDIC_LATENCY;
-  localparam int JET_READ_LAST = 3 * PHASES + JET_SLOTS / 2 - 1;
-  localparam int JET_READY = JET_READ_LAST + MEM_RD_LATENCY + 3;
+  localparam int MET_READY = CAL_ROW_DELAY + ROW_GROUPS - 1 + MET_STAGES + CORDIC_LATENCY;
+  localparam int JET_READY = jet_done(CORE);
 
   // The MET result waits in registers that each hold it for one crossing, and the
   // jets take it from the last one.
@@ -56,6 +53,10 @@ module dct_sum
 
   if (MET_JET_SKEW < 1) begin : g_schedule_error
     $error("dct_sum: the MET result must be ready before the jets");
+  end
+
+  if (MHT_STAGES + CORDIC_LATENCY != SUM_JET_DELAY) begin : g_latency_error
+    $error("dct_sum: the MHT path must take SUM_JET_DELAY cycles");
   end
 
   typedef logic [PHI_OFFSET_W-1:0] ring_row_t;

@@ -3,11 +3,10 @@
 module dct_cal_chk
   import dct_pkg::*;
 #(
-    parameter  int CORE        = 16,
-    parameter  int CAL_LATENCY = 7,
-    localparam int GRID        = CORE + 2 * HALO,
-    localparam int TPC         = GRID * GRID / 8,
-    localparam int POS         = GRID * GRID / 32
+    parameter  int CORE = 16,
+    localparam int GRID = CORE + 2 * HALO,
+    localparam int TPC  = GRID * GRID / 8,
+    localparam int POS  = GRID * GRID / 32
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -83,10 +82,10 @@ module dct_cal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       reads_in_flight_q[MEM_RD_LATENCY-1] |-> all_rows_back);
 
-  // Row groups 0 to 7 in consecutive cycles, CAL_LATENCY after phase 0
+  // Row groups 0 to 7 in consecutive cycles, CAL_ROW_DELAY after phase 0
   a_row_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lnk_cal_xing.valid && phase == '0 |-> ##CAL_LATENCY cal_all_row_valid
+      lnk_cal_xing.valid && phase == '0 |-> ##CAL_ROW_DELAY cal_all_row_valid
       && cal_all_row_index == '0);
 
   a_row_start :
@@ -115,9 +114,9 @@ module dct_cal_chk
   // use for their parameters and JET reads
   a_xing_tag :
   assert property (@(posedge clk) disable iff (!rst_n) cal_all_row_valid |-> $past(
-      cal_mem_rd.en, CAL_LATENCY
+      cal_mem_rd.en, CAL_ROW_DELAY
   ) && cal_all_xing.bank == $past(
-      cal_mem_rd.bank, CAL_LATENCY
+      cal_mem_rd.bank, CAL_ROW_DELAY
   ));
 
   a_tower_sum :
@@ -126,8 +125,7 @@ module dct_cal_chk
 endmodule
 
 bind dct_cal dct_cal_chk #(
-    .CORE       (CORE),
-    .CAL_LATENCY(CAL_LATENCY)
+    .CORE(CORE)
 ) u_dct_cal_chk (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -3,11 +3,10 @@ module dct_sum_chk
   import dct_pkg::*;
 #(
     parameter  int CORE        = 16,
-    parameter  int CAL_LATENCY = 6,
     parameter  int MET_READY   = 29,
-    parameter  int JET_READY   = 41,
     localparam int JET_SLOTS   = CORE * CORE / 16,
-    localparam int SUM_LATENCY = 15
+    localparam int JET_READY   = jet_done(CORE),
+    localparam int SUM_LATENCY = SUM_JET_DELAY
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -27,7 +26,7 @@ module dct_sum_chk
 );
 
   // Cycles after the last row group of a crossing
-  localparam int LAST_ROW_AT = CAL_LATENCY + ROW_GROUPS - 1;
+  localparam int LAST_ROW_AT = CAL_ROW_DELAY + ROW_GROUPS - 1;
   localparam int ROW_TO_MET = MET_READY - LAST_ROW_AT;
   localparam int ROW_TO_JETS = JET_READY - LAST_ROW_AT;
   localparam int MET_TO_RESULT = JET_READY - MET_READY + SUM_LATENCY;
@@ -192,10 +191,8 @@ module dct_sum_chk
 endmodule
 
 bind dct_sum dct_sum_chk #(
-    .CORE       (CORE),
-    .CAL_LATENCY(CAL_LATENCY),
-    .MET_READY  (MET_READY),
-    .JET_READY  (JET_READY)
+    .CORE     (CORE),
+    .MET_READY(MET_READY)
 ) u_dct_sum_chk (
     .clk              (clk),
     .rst_n            (rst_n),
