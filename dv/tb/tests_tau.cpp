@@ -166,9 +166,6 @@ struct Plan {
   // A tau may only come from these core rows
   int first_row = 0;
   int last_row = 15;
-  // The CAL row holding this grid tower is uncorrectable while MEM_UE is set
-  int ue_eta = -1000;
-  int ue_phi = -1000;
 };
 
 // Places every output frame at its crossing and checks word 7 against the plan
@@ -183,7 +180,13 @@ class TauChecker {
   void scan();
   // every planned crossing must have been checked once its frame is out
   void finish(const std::string& test, int minimum);
+  // The CAL row of this tower is uncorrectable in the bank of the epoch. A
+  // frame of that epoch with MEM_UE set has read it, because the test makes
+  // only one row of a bank uncorrectable.
+  void bad_cal_row(uint32_t epoch, int eta, int phi) { bad_rows_[epoch].push_back({eta, phi}); }
   int checked() const { return checked_; }
+  // frames whose word 7 differs from that of the same crossing without its bad lanes or rows
+  int changed_by_errors() const { return changed_by_errors_; }
   std::function<void(uint64_t, const Plan&, const dct::FrameWords&)> extra;
 
  private:
@@ -192,10 +195,12 @@ class TauChecker {
 
   Bench& bench_;
   std::map<uint64_t, Plan> plans_;
+  std::map<uint32_t, std::vector<std::pair<int, int>>> bad_rows_;
   uint64_t last_cycle_ = 0;
   int checked_ = 0;
   int planned_ = 0;
   int headers_ = 0;
+  int changed_by_errors_ = 0;
 };
 
 // The stimulus is checked against the rules too, so that a placement mistake
@@ -303,10 +308,12 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
     if (!((lane_bad >> lane) & 1u)) continue;
     for (int t = 0; t < 16; ++t) grid.zero(4 * (lane % patches) + t % 4 - kHalo, 4 * (lane / patches) + t / 4 - kHalo);
   }
-  if ((frame.lane0[0] & 2u) && plan.ue_phi > -1000) {
-    int first = ((plan.ue_eta + kHalo) / 4) * 4 - kHalo;
-    for (int j = 0; j < 4; ++j) grid.zero(first + j, plan.ue_phi);
-    zeroed = true;
+  if (frame.lane0[0] & 2u) {
+    for (const auto& [eta, phi] : bad_rows_[plan.epoch]) {
+      int first = ((eta + kHalo) / 4) * 4 - kHalo;
+      for (int j = 0; j < 4; ++j) grid.zero(first + j, phi);
+      zeroed = true;
+    }
   }
 
   if (!zeroed) {
@@ -319,6 +326,12 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
   if (!plan.seeds_known || !plan.unity) return;
 
   std::vector<TauRecord> expected = expected_records(grid, plan);
+  if (zeroed) {
+    std::vector<TauRecord> intact = expected_records(TowerGrid(core, plan.raw), plan);
+    bool same = intact.size() == expected.size();
+    for (size_t i = 0; same && i < intact.size(); ++i) same = intact[i].bits() == expected[i].bits();
+    changed_by_errors_ += !same;
+  }
   int count = 0;
   for (uint32_t word : words) count += word != 0;
   if (count != static_cast<int>(expected.size()))
@@ -800,8 +813,8 @@ void test_tau_errors(Bench& bench) {
   uint32_t epoch = 0x75;
   TauChecker checker(bench);
   bool active = false;
-  // a seed kept in place while a CAL row under its window is bad
-  int fixed_eta = -1, fixed_phi = -1, ue_eta = -1000, ue_phi = -1000;
+  // a seed kept in place while a lane or a CAL row under its window is bad
+  int fixed_eta = -1, fixed_phi = -1;
   // bad-frame injections: the crossing and the tower of the window that the lane holds
   bool inject = false;
   int injected = 0;
@@ -831,8 +844,6 @@ void test_tau_errors(Bench& bench) {
     if (fixed_eta >= 0) {
       placer.take(fixed_eta, fixed_phi);
       seeds.push_back({fixed_eta, fixed_phi});
-      plan.ue_eta = ue_eta;
-      plan.ue_phi = ue_phi;
     }
     while (seeds.size() < 3) {
       int eta, phi;
@@ -889,27 +900,28 @@ void test_tau_errors(Bench& bench) {
     int e = fixed_eta, p = fixed_phi;
     if (round == 1) e += pick(rng, -1, 1), p += rng() % 2 ? 2 : -2;
     if (round == 2) e += rng() % 2 ? 3 : -3, p += pick(rng, -3, 3);
-    ue_eta = e;
-    ue_phi = p;
     checker.run(2);
     int row, slot;
     cal_location(core, p + kHalo, e + kHalo, row, slot);
     int sram, index;
     bench.model().table_location(0, bench.model().active_bank(), row, sram, index);
     bench.clear_seen();
+    checker.bad_cal_row(epoch, e, p);
     make_uncorrectable(bench, sram, index);
     checker.run(20);
     if (bench.seen_mem_ue() < 8) bench.error("MEM_UE missing from frames that read the uncorrectable CAL row");
     // the bad row stays in the old bank, which the next configuration rewrites through the backdoor
     active = false;
     fixed_eta = -1;
-    ue_eta = ue_phi = -1000;
     configure_tau(bench, unity_config(core), ++epoch, params, 0);
     active = true;
     checker.run(4);
   }
   active = false;
   checker.finish("top_tau_errors", 60);
+  std::printf("top_tau_errors: %d frames with taus changed by a bad lane or row\n", checker.changed_by_errors());
+  if (checker.changed_by_errors() < 20)
+    bench.error("only " + std::to_string(checker.changed_by_errors()) + " frames had taus changed by a bad lane or row");
 }
 
 // Isolation right at TAU_ISO_FLOOR and at the ratio, equal and one LSB past
