@@ -387,6 +387,15 @@ void configure_tau(Bench& bench, Config config, uint32_t epoch, const TauParams&
   if (DCT_CFG_STATUS_EPOCH(bench.status()) != epoch) bench.error("epoch after the commit");
 }
 
+// LANE_MASK is sampled in the phase 8 before a phase 0, and a write that
+// completes close to it may apply to either crossing. The write here is set
+// up in phase 2, so that it completes in phase 4, well away from both sides.
+void write_lane_mask(Bench& bench, int lane, bool masked) {
+  bench.run_until([&] { return (bench.cycle() - bench.crossing_phase0(0)) % 9 == 2; }, 18, "phase 2");
+  uint16_t address = lane < 32 ? DCT_REG_LANE_MASK_LO : DCT_REG_LANE_MASK_HI;
+  bench.expect_write(address, masked ? 1u << (lane % 32) : 0u, false, "LANE_MASK");
+}
+
 // Places seeds and their towers at random until they fit
 class Placer {
  public:
@@ -884,13 +893,11 @@ void test_tau_errors(Bench& bench) {
   fixed_eta = pick(rng, 1, core - 2);
   fixed_phi = pick(rng, 1, core - 2);
   checker.run(2);
-  uint64_t mask = uint64_t{1} << lane_of(fixed_eta + pick(rng, -1, 1), fixed_phi + pick(rng, -2, 2));
-  if (mask & 1u) mask = uint64_t{1} << lane_of(fixed_eta, fixed_phi + 3);
-  bench.write(DCT_REG_LANE_MASK_LO, static_cast<uint32_t>(mask));
-  bench.write(DCT_REG_LANE_MASK_HI, static_cast<uint32_t>(mask >> 32));
+  int masked = lane_of(fixed_eta + pick(rng, -1, 1), fixed_phi + pick(rng, -2, 2));
+  if (masked == 0) masked = lane_of(fixed_eta, fixed_phi + 3);
+  write_lane_mask(bench, masked, true);
   checker.run(10);
-  bench.write(DCT_REG_LANE_MASK_LO, 0);
-  bench.write(DCT_REG_LANE_MASK_HI, 0);
+  write_lane_mask(bench, masked, false);
   checker.run(4);
 
   // an uncorrectable CAL row under the seed, the cluster or the ring of the fixed seed
@@ -1020,7 +1027,8 @@ void test_tau_iso_boundary(Bench& bench) {
     ++rounds;
   }
   current = nullptr;
-  checker.finish("top_tau_iso_boundary", rounds * 4);
+  // four cases fit in a crossing at most, and every set has at least four
+  checker.finish("top_tau_iso_boundary", 2 * rounds);
 }
 
 // More than four taus with equal ET (slot order), and mixed ETs
