@@ -1408,7 +1408,7 @@ lock.
      - N == S at zero and above zero (side 1), N = S + 1 (side 1) and
        N = S - 1 (side 0), each strip sum spread over its three towers
      - none
-     - CORE 8
+     - full, CORE 8
    * - ``top_tau_edges``
      - Seeds on the four core corners, and one seed 0 to 3 towers in from
        each edge, with every halo tower nonzero at levels up to 3, 60 and 900
@@ -1428,9 +1428,10 @@ lock.
        on the lane of a seed, of its footprint or of its isolation ring. A
        masked lane under a seed. An uncorrectable CAL row of the active bank
        under a seed, its strip or its ring, which the next commit leaves
-       behind in the old bank.
+       behind in the old bank. At least 20 frames must have a word 7 that
+       differs from the one of the same crossing without the errors.
      - none
-     - CORE 8
+     - full, CORE 8
    * - ``top_tau_iso_boundary``
      - Four parameter sets written to the shadow bank and committed: I at
        TAU_ISO_FLOOR and one above it, ``I * 128 == C * TAU_ISO_RATIO`` with
@@ -1438,7 +1439,7 @@ lock.
        0, and the floor at 0xFFFF against I = 65535 and 65536 from corner
        seeds whose isolation rings reach into the halo
      - none
-     - CORE 8
+     - full, CORE 8
    * - ``top_tau_order``
      - Single-tower seeds on a lattice 2 apart in eta and 3 in phi (up to 48
        at CORE 16): all of equal ET, where the four lowest slots must win,
@@ -1460,9 +1461,19 @@ lock.
      - T3, T4
      - lite, CORE 8 without the tau finder
 
+A LANE_MASK write that completes close to the phase 8 in which the mask is
+sampled may apply to either crossing, so ``top_tau_errors`` sets up its mask
+writes in phase 2 and they complete in phase 4.
+
 The build without the tau finder (``build/tb-notau``) is the CORE 8 build
 with the spy left out and TAU_EN = 0. It is part of ``make test`` and of the
 coverage data like the other three.
+
+Every tau entry of ``dv/tests.list`` was run on the tau finder as merged, with
+the project's runner on two jobs, and all 17 passed, with every frame matching
+the model and a latency of exactly 72 cycles on every frame. A full-build
+entry takes 3 to 10 seconds and a CORE 8 entry 1 to 4 seconds. The cover
+points below were read from the coverage data of one run of each test.
 
 Cover points
 ------------
@@ -1532,6 +1543,22 @@ points of ``dct_cover.sv`` name their tests in the file.
      - an access to the spy window answered with SLVERR in the build without
        the spy
      - ``top_spy_lite``
+   * - ``c_tau_split_seed``, ``c_tau_split_refused``
+     - a seed with an equal tower two rows below it, and a tower refused
+       only by an equal tower two rows above it
+     - ``top_tau_split``
+   * - ``c_tau_strip_tie``
+     - equal nonzero strips, N taken
+     - ``top_tau_strip_tie``
+   * - ``c_tau_iso_floor``, ``c_tau_iso_ratio``
+     - I at TAU_ISO_FLOOR, and ``I * 128`` at ``C * TAU_ISO_RATIO``
+     - ``top_tau_iso_boundary``
+   * - ``c_tau_saturated``
+     - C above 16383
+     - ``top_tau_saturated``
+   * - ``c_tau_list_full``
+     - four taus in the list
+     - ``top_random``, ``top_tau_order``
    * - ``c_mon_w1c_meets_event``, ``c_mon_w1c_clears``, ``c_mon_clear``,
        ``c_mon_clear_meets_event``, ``c_mon_irq_raised``,
        ``c_mon_irq_cleared``

@@ -124,7 +124,7 @@ bool is_seed(const TowerGrid& grid, int eta, int phi, uint32_t threshold) {
   return true;
 }
 
-// The record a seed gives, from the sums of the specification
+// The record of a seed, from its window sums
 TauRecord record_at(const TowerGrid& grid, int eta, int phi, const TauParams& params) {
   uint64_t c3 = 0, north = 0, south = 0, window = 0;
   for (int dp = -3; dp <= 3; ++dp) {
@@ -161,7 +161,7 @@ struct Plan {
   // makes certain are listed, and no other tower of the crossing can seed.
   bool seeds_known = true;
   std::vector<std::pair<int, int>> seeds;
-  // Records given by the specification's own numbers, each present in word 7
+  // Records worked out by hand for the stimulus, each present in word 7
   std::vector<uint32_t> literal;
   // A tau may only come from these core rows
   int first_row = 0;
@@ -281,8 +281,8 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
   if (!bench_.tau()) return;
   const int core = bench_.core();
   const auto words = tau_words(frame);
-  std::string where = "crossing " + std::to_string(crossing) + " (BCN " +
-                      std::to_string((frame.lane0[0] >> 40) & 0xFFF) + ")";
+  std::string where =
+      "crossing " + std::to_string(crossing) + " (BCN " + std::to_string((frame.lane0[0] >> 40) & 0xFFF) + ")";
 
   // valid entries first, each from a row that holds towers
   bool gap = false;
@@ -319,8 +319,7 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
   if (!zeroed) {
     for (uint32_t literal : plan.literal) {
       if (std::find(words.begin(), words.end(), literal) == words.end())
-        bench_.error(where + ": the record " + TauRecord::of(literal).text() +
-                     " of the specification is not in word 7");
+        bench_.error(where + ": the record " + TauRecord::of(literal).text() + " is not in word 7");
     }
   }
   if (!plan.seeds_known || !plan.unity) return;
@@ -348,8 +347,7 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
 void TauChecker::finish(const std::string& test, int minimum) {
   bench_.run_crossings(14);
   scan();
-  std::printf("%s: %d of %d planned crossings checked, %d frames placed\n", test.c_str(), checked_, planned_,
-              headers_);
+  std::printf("%s: %d of %d planned crossings checked, %d frames placed\n", test.c_str(), checked_, planned_, headers_);
   if (checked_ < minimum)
     bench_.error(test + ": only " + std::to_string(checked_) + " crossings checked, at least " +
                  std::to_string(minimum) + " wanted");
@@ -452,7 +450,7 @@ void spread(std::mt19937_64& rng, TowerGrid& grid, const std::vector<std::pair<i
     grid.raw(towers[i].first, towers[i].second) = values[i] ? raw_total(rng, values[i]) : 0;
 }
 
-// T1: equal-energy pairs at every offset of the footprint, and the review's split deposit
+// A deposit split in phi, and equal-energy pairs at every offset of the footprint
 void test_tau_split(Bench& bench) {
   auto& rng = bench.rng();
   const int core = bench.core();
@@ -479,18 +477,19 @@ void test_tau_split(Bench& bench) {
   }
   size_t next = 0;
 
-  // The review's case at (5, P) and (5, P - 2), and the worked example of the
-  // specification, moved down four rows at CORE 8 where row 8 is outside the core
+  // A peak at (5, P) with a second tower two rows below it, with and without one
+  // between them, then a cluster with hand-worked sums and its variant with a
+  // larger S strip. P is 8, or 4 at CORE 8, where row 8 is outside the core.
   const int top = core == 16 ? 8 : 4;
-  struct Review {
+  struct Split {
     uint32_t peak, lower, middle;
     uint32_t et;
     bool side;
   };
-  const Review reviews[] = {{60, 40, 0, 100, false}, {60, 60, 0, 120, false}, {60, 40, 20, 120, false},
-                            {60, 60, 20, 140, false}};
-  const int kReviews = 4;
-  const int kExamples = 2;
+  const Split splits[] = {
+      {60, 40, 0, 100, false}, {60, 60, 0, 120, false}, {60, 40, 20, 120, false}, {60, 60, 20, 140, false}};
+  const int kSplits = 4;
+  const int kClusters = 2;
   int special = 0;
   bool active = false;
 
@@ -500,16 +499,16 @@ void test_tau_split(Bench& bench) {
     Plan plan;
     plan.epoch = epoch;
     plan.params = params;
-    if (special < kReviews) {
-      const Review& review = reviews[special++];
-      grid.raw(5, top) = raw_total(rng, review.peak);
-      grid.raw(5, top - 2) = raw_total(rng, review.lower);
-      if (review.middle) grid.raw(5, top - 1) = raw_total(rng, review.middle);
+    if (special < kSplits) {
+      const Split& split = splits[special++];
+      grid.raw(5, top) = raw_total(rng, split.peak);
+      grid.raw(5, top - 2) = raw_total(rng, split.lower);
+      if (split.middle) grid.raw(5, top - 1) = raw_total(rng, split.middle);
       plan.seeds = {{5, top}};
-      TauRecord record{review.et, 5, top, true, review.side};
+      TauRecord record{split.et, 5, top, true, split.side};
       plan.literal = {record.bits()};
-    } else if (special < kReviews + kExamples) {
-      bool moved = special++ == kReviews + 1;
+    } else if (special < kSplits + kClusters) {
+      bool moved = special++ == kSplits + 1;
       const int at = top;
       auto put = [&](int eta, int dphi, uint32_t total) { grid.raw(eta, at + dphi) = raw_total(rng, total); };
       put(5, 0, 60);
@@ -525,7 +524,7 @@ void test_tau_split(Bench& bench) {
       plan.seeds = {{5, at}};
       TauRecord record = moved ? TauRecord{150, 5, at, true, false} : TauRecord{128, 5, at, true, true};
       plan.literal = {record.bits()};
-      if (!moved && core == 16 && record.bits() != 0xE14080) bench.error("worked example record is not 0xE14080");
+      if (!moved && core == 16 && record.bits() != 0xE14080) bench.error("the hand-worked record is not 0xE14080");
     } else {
       Placer placer(core, rng);
       std::vector<std::pair<int, int>> towers;
@@ -563,9 +562,12 @@ void test_tau_split(Bench& bench) {
           towers.push_back({eta, phi});
           towers.push_back({eta2, phi2});
           std::vector<std::pair<int, int>> seeds;
-          if (!inside) seeds = {{eta, phi}, {eta2, phi2}};
-          else if (strict_side(placement.de, placement.dp)) seeds = {{eta2, phi2}};
-          else seeds = {{eta, phi}};
+          if (!inside)
+            seeds = {{eta, phi}, {eta2, phi2}};
+          else if (strict_side(placement.de, placement.dp))
+            seeds = {{eta2, phi2}};
+          else
+            seeds = {{eta, phi}};
           for (const auto& seed : seeds) {
             if (grid.in_core(seed.first, seed.second)) plan.seeds.push_back(seed);
           }
@@ -616,7 +618,8 @@ void test_tau_strip_tie(Bench& bench) {
       grid.raw(eta, phi) = raw_total(rng, peak, static_cast<uint32_t>(rng() % 2));
       for (int dp = -1; dp <= 1; ++dp) {
         for (int de = -1; de <= 1; ++de) {
-          if ((de || dp) && rng() % 2) grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
+          if ((de || dp) && rng() % 2)
+            grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
         }
       }
       // kind 0 ties at zero, 1 ties, 2 has N = S + 1 and 3 N = S - 1
@@ -671,7 +674,8 @@ void test_tau_edges(Bench& bench) {
         if (grid.in_core(eta, phi)) {
           if (rng() % 3 == 0) grid.raw(eta, phi) = raw_total(rng, static_cast<uint32_t>(rng() % params.seed_thr));
         } else {
-          grid.raw(eta, phi) = raw_total(rng, 1 + static_cast<uint32_t>(rng() % level), static_cast<uint32_t>(rng() % 4));
+          grid.raw(eta, phi) =
+              raw_total(rng, 1 + static_cast<uint32_t>(rng() % level), static_cast<uint32_t>(rng() % 4));
         }
       }
     }
@@ -829,11 +833,17 @@ void test_tau_errors(Bench& bench) {
   int injected = 0;
 
   auto lane_of = [&](int eta, int phi) { return ((phi + kHalo) / 4) * patches + (eta + kHalo) / 4; };
+  // the seed, a tower of its footprint or a tower of its isolation ring
   auto window_tower = [&](int eta, int phi, int& e, int& p) {
-    switch (rng() % 3) {
-      case 0: e = eta, p = phi; break;  // the seed
-      case 1: e = eta + pick(rng, -1, 1), p = phi + pick(rng, -2, 2); break;  // the cluster footprint
-      default: e = eta + (rng() % 2 ? 3 : -3), p = phi + pick(rng, -3, 3); break;  // the isolation ring
+    int part = static_cast<int>(rng() % 3);
+    e = eta;
+    p = phi;
+    if (part == 1) {
+      e += pick(rng, -1, 1);
+      p += pick(rng, -2, 2);
+    } else if (part == 2) {
+      e += rng() % 2 ? 3 : -3;
+      p += pick(rng, -3, 3);
     }
   };
 
@@ -928,7 +938,8 @@ void test_tau_errors(Bench& bench) {
   checker.finish("top_tau_errors", 60);
   std::printf("top_tau_errors: %d frames with taus changed by a bad lane or row\n", checker.changed_by_errors());
   if (checker.changed_by_errors() < 20)
-    bench.error("only " + std::to_string(checker.changed_by_errors()) + " frames had taus changed by a bad lane or row");
+    bench.error("only " + std::to_string(checker.changed_by_errors()) +
+                " frames had taus changed by a bad lane or row");
 }
 
 // Isolation right at TAU_ISO_FLOOR and at the ratio, equal and one LSB past
@@ -949,9 +960,16 @@ void test_tau_iso_boundary(Bench& bench) {
   };
   const std::vector<Set> sets = {
       // the floor alone, then the ratio above the floor (1000 * 32 = 250 * 128, 2000 * 32 = 500 * 128)
-      {{100, 300, 0x20}, false,
-       {{1000, 300, true}, {1000, 301, false}, {2000, 500, true}, {2000, 501, false}, {1999, 500, false},
-        {2001, 500, true}, {1000, 250, true}, {1000, 0, true}}},
+      {{100, 300, 0x20},
+       false,
+       {{1000, 300, true},
+        {1000, 301, false},
+        {2000, 500, true},
+        {2000, 501, false},
+        {1999, 500, false},
+        {2001, 500, true},
+        {1000, 250, true},
+        {1000, 0, true}}},
       // the ratio at its largest, 1024 * 255 = 2040 * 128
       {{100, 0, 0xFF}, false, {{1024, 2040, true}, {1024, 2041, false}, {1023, 2040, false}, {1025, 2040, true}}},
       // no ratio and no floor, only I = 0 is isolated
@@ -986,8 +1004,8 @@ void test_tau_iso_boundary(Bench& bench) {
       ++next_case;
       // C from the seed, its 3 x 3 and the N strip, S empty so that N wins
       int lowest = static_cast<int>(std::max(threshold, item.cluster / 3 + 1));
-      uint32_t peak = static_cast<uint32_t>(pick(rng, std::min(lowest, static_cast<int>(item.cluster)),
-                                                 static_cast<int>(item.cluster)));
+      uint32_t peak = static_cast<uint32_t>(
+          pick(rng, std::min(lowest, static_cast<int>(item.cluster)), static_cast<int>(item.cluster)));
       grid.raw(eta, phi) = raw_total(rng, peak);
       std::vector<std::pair<int, int>> cluster;
       for (int dp = -1; dp <= 2; ++dp) {
@@ -1079,7 +1097,7 @@ void test_tau_order(Bench& bench) {
   checker.finish("top_tau_order", kCrossings - 8);
 }
 
-// T2: towers only in the last core rows of one crossing and the first of the next, back to back
+// Towers only in the last core rows of one crossing and the first of the next, back to back
 void test_tau_back_to_back(Bench& bench) {
   auto& rng = bench.rng();
   const int core = bench.core();
@@ -1101,7 +1119,8 @@ void test_tau_back_to_back(Bench& bench) {
     std::uniform_real_distribution<double> uniform(0.0, 1.0);
     for (int phi = first; phi <= last; ++phi) {
       for (int eta = 0; eta < core; ++eta) {
-        if (uniform(rng) < occupancy) grid.raw(eta, phi) = raw_total(rng, static_cast<uint32_t>(rng() % 200), static_cast<uint32_t>(rng() % 4));
+        if (uniform(rng) < occupancy)
+          grid.raw(eta, phi) = raw_total(rng, static_cast<uint32_t>(rng() % 200), static_cast<uint32_t>(rng() % 4));
       }
     }
     // a few tau-like deposits: a peak with a share spread in phi
@@ -1126,7 +1145,9 @@ void test_tau_back_to_back(Bench& bench) {
   });
 
   int with_taus = 0;
-  checker.extra = [&](uint64_t, const Plan&, const dct::FrameWords& frame) { with_taus += (frame.lane0[7] & 0xFFFFFF) != 0; };
+  checker.extra = [&](uint64_t, const Plan&, const dct::FrameWords& frame) {
+    with_taus += (frame.lane0[7] & 0xFFFFFF) != 0;
+  };
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
@@ -1163,7 +1184,8 @@ void test_tau_build(Bench& bench) {
       grid.raw(eta, phi) = raw_total(rng, peak, static_cast<uint32_t>(rng() % 2));
       for (int dp = -2; dp <= 2; ++dp) {
         for (int de = -1; de <= 1; ++de) {
-          if ((de || dp) && rng() % 3 == 0) grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
+          if ((de || dp) && rng() % 3 == 0)
+            grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
         }
       }
       plan.seeds.push_back({eta, phi});
