@@ -124,7 +124,7 @@ bool is_seed(const TowerGrid& grid, int eta, int phi, uint32_t threshold) {
   return true;
 }
 
-// The record a seed gives, from the sums of the specification
+// The record of a seed, from its window sums
 TauRecord record_at(const TowerGrid& grid, int eta, int phi, const TauParams& params) {
   uint64_t c3 = 0, north = 0, south = 0, window = 0;
   for (int dp = -3; dp <= 3; ++dp) {
@@ -161,14 +161,11 @@ struct Plan {
   // makes certain are listed, and no other tower of the crossing can seed.
   bool seeds_known = true;
   std::vector<std::pair<int, int>> seeds;
-  // Records given by the specification's own numbers, each present in word 7
+  // Records worked out by hand for the stimulus, each present in word 7
   std::vector<uint32_t> literal;
   // A tau may only come from these core rows
   int first_row = 0;
   int last_row = 15;
-  // The CAL row holding this grid tower is uncorrectable while MEM_UE is set
-  int ue_eta = -1000;
-  int ue_phi = -1000;
 };
 
 // Places every output frame at its crossing and checks word 7 against the plan
@@ -183,7 +180,13 @@ class TauChecker {
   void scan();
   // every planned crossing must have been checked once its frame is out
   void finish(const std::string& test, int minimum);
+  // The CAL row of this tower is uncorrectable in the bank of the epoch. A
+  // frame of that epoch with MEM_UE set has read it, because the test makes
+  // only one row of a bank uncorrectable.
+  void bad_cal_row(uint32_t epoch, int eta, int phi) { bad_rows_[epoch].push_back({eta, phi}); }
   int checked() const { return checked_; }
+  // frames whose word 7 differs from that of the same crossing without its bad lanes or rows
+  int changed_by_errors() const { return changed_by_errors_; }
   std::function<void(uint64_t, const Plan&, const dct::FrameWords&)> extra;
 
  private:
@@ -192,10 +195,12 @@ class TauChecker {
 
   Bench& bench_;
   std::map<uint64_t, Plan> plans_;
+  std::map<uint32_t, std::vector<std::pair<int, int>>> bad_rows_;
   uint64_t last_cycle_ = 0;
   int checked_ = 0;
   int planned_ = 0;
   int headers_ = 0;
+  int changed_by_errors_ = 0;
 };
 
 // The stimulus is checked against the rules too, so that a placement mistake
@@ -276,8 +281,8 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
   if (!bench_.tau()) return;
   const int core = bench_.core();
   const auto words = tau_words(frame);
-  std::string where = "crossing " + std::to_string(crossing) + " (BCN " +
-                      std::to_string((frame.lane0[0] >> 40) & 0xFFF) + ")";
+  std::string where =
+      "crossing " + std::to_string(crossing) + " (BCN " + std::to_string((frame.lane0[0] >> 40) & 0xFFF) + ")";
 
   // valid entries first, each from a row that holds towers
   bool gap = false;
@@ -303,22 +308,29 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
     if (!((lane_bad >> lane) & 1u)) continue;
     for (int t = 0; t < 16; ++t) grid.zero(4 * (lane % patches) + t % 4 - kHalo, 4 * (lane / patches) + t / 4 - kHalo);
   }
-  if ((frame.lane0[0] & 2u) && plan.ue_phi > -1000) {
-    int first = ((plan.ue_eta + kHalo) / 4) * 4 - kHalo;
-    for (int j = 0; j < 4; ++j) grid.zero(first + j, plan.ue_phi);
-    zeroed = true;
+  if (frame.lane0[0] & 2u) {
+    for (const auto& [eta, phi] : bad_rows_[plan.epoch]) {
+      int first = ((eta + kHalo) / 4) * 4 - kHalo;
+      for (int j = 0; j < 4; ++j) grid.zero(first + j, phi);
+      zeroed = true;
+    }
   }
 
   if (!zeroed) {
     for (uint32_t literal : plan.literal) {
       if (std::find(words.begin(), words.end(), literal) == words.end())
-        bench_.error(where + ": the record " + TauRecord::of(literal).text() +
-                     " of the specification is not in word 7");
+        bench_.error(where + ": the record " + TauRecord::of(literal).text() + " is not in word 7");
     }
   }
   if (!plan.seeds_known || !plan.unity) return;
 
   std::vector<TauRecord> expected = expected_records(grid, plan);
+  if (zeroed) {
+    std::vector<TauRecord> intact = expected_records(TowerGrid(core, plan.raw), plan);
+    bool same = intact.size() == expected.size();
+    for (size_t i = 0; same && i < intact.size(); ++i) same = intact[i].bits() == expected[i].bits();
+    changed_by_errors_ += !same;
+  }
   int count = 0;
   for (uint32_t word : words) count += word != 0;
   if (count != static_cast<int>(expected.size()))
@@ -335,8 +347,7 @@ void TauChecker::check(uint64_t crossing, const Plan& plan, const dct::FrameWord
 void TauChecker::finish(const std::string& test, int minimum) {
   bench_.run_crossings(14);
   scan();
-  std::printf("%s: %d of %d planned crossings checked, %d frames placed\n", test.c_str(), checked_, planned_,
-              headers_);
+  std::printf("%s: %d of %d planned crossings checked, %d frames placed\n", test.c_str(), checked_, planned_, headers_);
   if (checked_ < minimum)
     bench_.error(test + ": only " + std::to_string(checked_) + " crossings checked, at least " +
                  std::to_string(minimum) + " wanted");
@@ -372,6 +383,15 @@ void configure_tau(Bench& bench, Config config, uint32_t epoch, const TauParams&
   int ahead = bench.core() == 16 ? 5 : 3;
   if (bench.commit(ahead) != DCT_RESULT_OK) return;
   if (DCT_CFG_STATUS_EPOCH(bench.status()) != epoch) bench.error("epoch after the commit");
+}
+
+// LANE_MASK is sampled in the phase 8 before a phase 0, and a write that
+// completes close to it may apply to either crossing. The write here is set
+// up in phase 2, so that it completes in phase 4, well away from both sides.
+void write_lane_mask(Bench& bench, int lane, bool masked) {
+  bench.run_until([&] { return (bench.cycle() - bench.crossing_phase0(0)) % 9 == 2; }, 18, "phase 2");
+  uint16_t address = lane < 32 ? DCT_REG_LANE_MASK_LO : DCT_REG_LANE_MASK_HI;
+  bench.expect_write(address, masked ? 1u << (lane % 32) : 0u, false, "LANE_MASK");
 }
 
 // Places seeds and their towers at random until they fit
@@ -430,7 +450,7 @@ void spread(std::mt19937_64& rng, TowerGrid& grid, const std::vector<std::pair<i
     grid.raw(towers[i].first, towers[i].second) = values[i] ? raw_total(rng, values[i]) : 0;
 }
 
-// T1: equal-energy pairs at every offset of the footprint, and the review's split deposit
+// A deposit split in phi, and equal-energy pairs at every offset of the footprint
 void test_tau_split(Bench& bench) {
   auto& rng = bench.rng();
   const int core = bench.core();
@@ -457,18 +477,19 @@ void test_tau_split(Bench& bench) {
   }
   size_t next = 0;
 
-  // The review's case at (5, P) and (5, P - 2), and the worked example of the
-  // specification, moved down four rows at CORE 8 where row 8 is outside the core
+  // A peak at (5, P) with a second tower two rows below it, with and without one
+  // between them, then a cluster with hand-worked sums and its variant with a
+  // larger S strip. P is 8, or 4 at CORE 8, where row 8 is outside the core.
   const int top = core == 16 ? 8 : 4;
-  struct Review {
+  struct Split {
     uint32_t peak, lower, middle;
     uint32_t et;
     bool side;
   };
-  const Review reviews[] = {{60, 40, 0, 100, false}, {60, 60, 0, 120, false}, {60, 40, 20, 120, false},
-                            {60, 60, 20, 140, false}};
-  const int kReviews = 4;
-  const int kExamples = 2;
+  const Split splits[] = {
+      {60, 40, 0, 100, false}, {60, 60, 0, 120, false}, {60, 40, 20, 120, false}, {60, 60, 20, 140, false}};
+  const int kSplits = 4;
+  const int kClusters = 2;
   int special = 0;
   bool active = false;
 
@@ -478,16 +499,16 @@ void test_tau_split(Bench& bench) {
     Plan plan;
     plan.epoch = epoch;
     plan.params = params;
-    if (special < kReviews) {
-      const Review& review = reviews[special++];
-      grid.raw(5, top) = raw_total(rng, review.peak);
-      grid.raw(5, top - 2) = raw_total(rng, review.lower);
-      if (review.middle) grid.raw(5, top - 1) = raw_total(rng, review.middle);
+    if (special < kSplits) {
+      const Split& split = splits[special++];
+      grid.raw(5, top) = raw_total(rng, split.peak);
+      grid.raw(5, top - 2) = raw_total(rng, split.lower);
+      if (split.middle) grid.raw(5, top - 1) = raw_total(rng, split.middle);
       plan.seeds = {{5, top}};
-      TauRecord record{review.et, 5, top, true, review.side};
+      TauRecord record{split.et, 5, top, true, split.side};
       plan.literal = {record.bits()};
-    } else if (special < kReviews + kExamples) {
-      bool moved = special++ == kReviews + 1;
+    } else if (special < kSplits + kClusters) {
+      bool moved = special++ == kSplits + 1;
       const int at = top;
       auto put = [&](int eta, int dphi, uint32_t total) { grid.raw(eta, at + dphi) = raw_total(rng, total); };
       put(5, 0, 60);
@@ -503,7 +524,7 @@ void test_tau_split(Bench& bench) {
       plan.seeds = {{5, at}};
       TauRecord record = moved ? TauRecord{150, 5, at, true, false} : TauRecord{128, 5, at, true, true};
       plan.literal = {record.bits()};
-      if (!moved && core == 16 && record.bits() != 0xE14080) bench.error("worked example record is not 0xE14080");
+      if (!moved && core == 16 && record.bits() != 0xE14080) bench.error("the hand-worked record is not 0xE14080");
     } else {
       Placer placer(core, rng);
       std::vector<std::pair<int, int>> towers;
@@ -541,9 +562,12 @@ void test_tau_split(Bench& bench) {
           towers.push_back({eta, phi});
           towers.push_back({eta2, phi2});
           std::vector<std::pair<int, int>> seeds;
-          if (!inside) seeds = {{eta, phi}, {eta2, phi2}};
-          else if (strict_side(placement.de, placement.dp)) seeds = {{eta2, phi2}};
-          else seeds = {{eta, phi}};
+          if (!inside)
+            seeds = {{eta, phi}, {eta2, phi2}};
+          else if (strict_side(placement.de, placement.dp))
+            seeds = {{eta2, phi2}};
+          else
+            seeds = {{eta, phi}};
           for (const auto& seed : seeds) {
             if (grid.in_core(seed.first, seed.second)) plan.seeds.push_back(seed);
           }
@@ -594,7 +618,8 @@ void test_tau_strip_tie(Bench& bench) {
       grid.raw(eta, phi) = raw_total(rng, peak, static_cast<uint32_t>(rng() % 2));
       for (int dp = -1; dp <= 1; ++dp) {
         for (int de = -1; de <= 1; ++de) {
-          if ((de || dp) && rng() % 2) grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
+          if ((de || dp) && rng() % 2)
+            grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
         }
       }
       // kind 0 ties at zero, 1 ties, 2 has N = S + 1 and 3 N = S - 1
@@ -649,7 +674,8 @@ void test_tau_edges(Bench& bench) {
         if (grid.in_core(eta, phi)) {
           if (rng() % 3 == 0) grid.raw(eta, phi) = raw_total(rng, static_cast<uint32_t>(rng() % params.seed_thr));
         } else {
-          grid.raw(eta, phi) = raw_total(rng, 1 + static_cast<uint32_t>(rng() % level), static_cast<uint32_t>(rng() % 4));
+          grid.raw(eta, phi) =
+              raw_total(rng, 1 + static_cast<uint32_t>(rng() % level), static_cast<uint32_t>(rng() % 4));
         }
       }
     }
@@ -800,18 +826,24 @@ void test_tau_errors(Bench& bench) {
   uint32_t epoch = 0x75;
   TauChecker checker(bench);
   bool active = false;
-  // a seed kept in place while a CAL row under its window is bad
-  int fixed_eta = -1, fixed_phi = -1, ue_eta = -1000, ue_phi = -1000;
+  // a seed kept in place while a lane or a CAL row under its window is bad
+  int fixed_eta = -1, fixed_phi = -1;
   // bad-frame injections: the crossing and the tower of the window that the lane holds
   bool inject = false;
   int injected = 0;
 
   auto lane_of = [&](int eta, int phi) { return ((phi + kHalo) / 4) * patches + (eta + kHalo) / 4; };
+  // the seed, a tower of its footprint or a tower of its isolation ring
   auto window_tower = [&](int eta, int phi, int& e, int& p) {
-    switch (rng() % 3) {
-      case 0: e = eta, p = phi; break;  // the seed
-      case 1: e = eta + pick(rng, -1, 1), p = phi + pick(rng, -2, 2); break;  // the cluster footprint
-      default: e = eta + (rng() % 2 ? 3 : -3), p = phi + pick(rng, -3, 3); break;  // the isolation ring
+    int part = static_cast<int>(rng() % 3);
+    e = eta;
+    p = phi;
+    if (part == 1) {
+      e += pick(rng, -1, 1);
+      p += pick(rng, -2, 2);
+    } else if (part == 2) {
+      e += rng() % 2 ? 3 : -3;
+      p += pick(rng, -3, 3);
     }
   };
 
@@ -831,8 +863,6 @@ void test_tau_errors(Bench& bench) {
     if (fixed_eta >= 0) {
       placer.take(fixed_eta, fixed_phi);
       seeds.push_back({fixed_eta, fixed_phi});
-      plan.ue_eta = ue_eta;
-      plan.ue_phi = ue_phi;
     }
     while (seeds.size() < 3) {
       int eta, phi;
@@ -873,13 +903,11 @@ void test_tau_errors(Bench& bench) {
   fixed_eta = pick(rng, 1, core - 2);
   fixed_phi = pick(rng, 1, core - 2);
   checker.run(2);
-  uint64_t mask = uint64_t{1} << lane_of(fixed_eta + pick(rng, -1, 1), fixed_phi + pick(rng, -2, 2));
-  if (mask & 1u) mask = uint64_t{1} << lane_of(fixed_eta, fixed_phi + 3);
-  bench.write(DCT_REG_LANE_MASK_LO, static_cast<uint32_t>(mask));
-  bench.write(DCT_REG_LANE_MASK_HI, static_cast<uint32_t>(mask >> 32));
+  int masked = lane_of(fixed_eta + pick(rng, -1, 1), fixed_phi + pick(rng, -2, 2));
+  if (masked == 0) masked = lane_of(fixed_eta, fixed_phi + 3);
+  write_lane_mask(bench, masked, true);
   checker.run(10);
-  bench.write(DCT_REG_LANE_MASK_LO, 0);
-  bench.write(DCT_REG_LANE_MASK_HI, 0);
+  write_lane_mask(bench, masked, false);
   checker.run(4);
 
   // an uncorrectable CAL row under the seed, the cluster or the ring of the fixed seed
@@ -889,27 +917,29 @@ void test_tau_errors(Bench& bench) {
     int e = fixed_eta, p = fixed_phi;
     if (round == 1) e += pick(rng, -1, 1), p += rng() % 2 ? 2 : -2;
     if (round == 2) e += rng() % 2 ? 3 : -3, p += pick(rng, -3, 3);
-    ue_eta = e;
-    ue_phi = p;
     checker.run(2);
     int row, slot;
     cal_location(core, p + kHalo, e + kHalo, row, slot);
     int sram, index;
     bench.model().table_location(0, bench.model().active_bank(), row, sram, index);
     bench.clear_seen();
+    checker.bad_cal_row(epoch, e, p);
     make_uncorrectable(bench, sram, index);
     checker.run(20);
     if (bench.seen_mem_ue() < 8) bench.error("MEM_UE missing from frames that read the uncorrectable CAL row");
     // the bad row stays in the old bank, which the next configuration rewrites through the backdoor
     active = false;
     fixed_eta = -1;
-    ue_eta = ue_phi = -1000;
     configure_tau(bench, unity_config(core), ++epoch, params, 0);
     active = true;
     checker.run(4);
   }
   active = false;
   checker.finish("top_tau_errors", 60);
+  std::printf("top_tau_errors: %d frames with taus changed by a bad lane or row\n", checker.changed_by_errors());
+  if (checker.changed_by_errors() < 20)
+    bench.error("only " + std::to_string(checker.changed_by_errors()) +
+                " frames had taus changed by a bad lane or row");
 }
 
 // Isolation right at TAU_ISO_FLOOR and at the ratio, equal and one LSB past
@@ -930,9 +960,16 @@ void test_tau_iso_boundary(Bench& bench) {
   };
   const std::vector<Set> sets = {
       // the floor alone, then the ratio above the floor (1000 * 32 = 250 * 128, 2000 * 32 = 500 * 128)
-      {{100, 300, 0x20}, false,
-       {{1000, 300, true}, {1000, 301, false}, {2000, 500, true}, {2000, 501, false}, {1999, 500, false},
-        {2001, 500, true}, {1000, 250, true}, {1000, 0, true}}},
+      {{100, 300, 0x20},
+       false,
+       {{1000, 300, true},
+        {1000, 301, false},
+        {2000, 500, true},
+        {2000, 501, false},
+        {1999, 500, false},
+        {2001, 500, true},
+        {1000, 250, true},
+        {1000, 0, true}}},
       // the ratio at its largest, 1024 * 255 = 2040 * 128
       {{100, 0, 0xFF}, false, {{1024, 2040, true}, {1024, 2041, false}, {1023, 2040, false}, {1025, 2040, true}}},
       // no ratio and no floor, only I = 0 is isolated
@@ -967,8 +1004,8 @@ void test_tau_iso_boundary(Bench& bench) {
       ++next_case;
       // C from the seed, its 3 x 3 and the N strip, S empty so that N wins
       int lowest = static_cast<int>(std::max(threshold, item.cluster / 3 + 1));
-      uint32_t peak = static_cast<uint32_t>(pick(rng, std::min(lowest, static_cast<int>(item.cluster)),
-                                                 static_cast<int>(item.cluster)));
+      uint32_t peak = static_cast<uint32_t>(
+          pick(rng, std::min(lowest, static_cast<int>(item.cluster)), static_cast<int>(item.cluster)));
       grid.raw(eta, phi) = raw_total(rng, peak);
       std::vector<std::pair<int, int>> cluster;
       for (int dp = -1; dp <= 2; ++dp) {
@@ -1008,7 +1045,8 @@ void test_tau_iso_boundary(Bench& bench) {
     ++rounds;
   }
   current = nullptr;
-  checker.finish("top_tau_iso_boundary", rounds * 4);
+  // four cases fit in a crossing at most, and every set has at least four
+  checker.finish("top_tau_iso_boundary", 2 * rounds);
 }
 
 // More than four taus with equal ET (slot order), and mixed ETs
@@ -1059,7 +1097,7 @@ void test_tau_order(Bench& bench) {
   checker.finish("top_tau_order", kCrossings - 8);
 }
 
-// T2: towers only in the last core rows of one crossing and the first of the next, back to back
+// Towers only in the last core rows of one crossing and the first of the next, back to back
 void test_tau_back_to_back(Bench& bench) {
   auto& rng = bench.rng();
   const int core = bench.core();
@@ -1081,7 +1119,8 @@ void test_tau_back_to_back(Bench& bench) {
     std::uniform_real_distribution<double> uniform(0.0, 1.0);
     for (int phi = first; phi <= last; ++phi) {
       for (int eta = 0; eta < core; ++eta) {
-        if (uniform(rng) < occupancy) grid.raw(eta, phi) = raw_total(rng, static_cast<uint32_t>(rng() % 200), static_cast<uint32_t>(rng() % 4));
+        if (uniform(rng) < occupancy)
+          grid.raw(eta, phi) = raw_total(rng, static_cast<uint32_t>(rng() % 200), static_cast<uint32_t>(rng() % 4));
       }
     }
     // a few tau-like deposits: a peak with a share spread in phi
@@ -1106,7 +1145,9 @@ void test_tau_back_to_back(Bench& bench) {
   });
 
   int with_taus = 0;
-  checker.extra = [&](uint64_t, const Plan&, const dct::FrameWords& frame) { with_taus += (frame.lane0[7] & 0xFFFFFF) != 0; };
+  checker.extra = [&](uint64_t, const Plan&, const dct::FrameWords& frame) {
+    with_taus += (frame.lane0[7] & 0xFFFFFF) != 0;
+  };
   tau_bring_up(bench, checker);
   configure_tau(bench, unity_config(core), epoch, params);
   active = true;
@@ -1143,7 +1184,8 @@ void test_tau_build(Bench& bench) {
       grid.raw(eta, phi) = raw_total(rng, peak, static_cast<uint32_t>(rng() % 2));
       for (int dp = -2; dp <= 2; ++dp) {
         for (int de = -1; de <= 1; ++de) {
-          if ((de || dp) && rng() % 3 == 0) grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
+          if ((de || dp) && rng() % 3 == 0)
+            grid.raw(eta + de, phi + dp) = raw_total(rng, static_cast<uint32_t>(rng() % (peak / 2)));
         }
       }
       plan.seeds.push_back({eta, phi});
