@@ -568,7 +568,8 @@ Sorting
 Jets, e/gamma candidates and taus are sorted separately by ET, highest first.
 Valid entries come before invalid ones, and among equal ET the lower slot
 comes first. The 12 first jets and e/gamma candidates and the 4 first taus are
-sent. An invalid entry is sent as zero.
+sent. An invalid entry is sent as zero. Taus are sorted by the ET of their
+record, ``min(C, 16383)``, so two taus whose C passes 16383 go by slot.
 
 Output frames
 -------------
