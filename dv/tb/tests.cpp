@@ -1073,6 +1073,9 @@ void test_numpy(Bench& bench) {
     config.params.sum_tower_thr = static_cast<uint32_t>(pick(rng, 0, 4));
     config.params.ht_thr = static_cast<uint32_t>(pick(rng, 0, 40));
     config.params.jet_seed_thr = static_cast<uint32_t>(pick(rng, 0, 20));
+    config.params.tau_seed_thr = round == 0 ? 0 : static_cast<uint32_t>(pick(rng, 1, 30));
+    config.params.tau_iso_floor = static_cast<uint32_t>(pick(rng, 0, 60));
+    config.params.tau_iso_ratio = static_cast<uint32_t>(pick(rng, 0, 255));
     configure(bench, config);
     bench.run_crossings(crossings(bench, 150));
   }
