@@ -71,9 +71,12 @@ Bench::Bench(const Options& options, int argc, char** argv)
 
   if (!options.dump.empty()) {
     dump_ = std::fopen(options.dump.c_str(), "w");
-    if (!dump_) error("cannot open the dump file " + options.dump);
-    else std::fprintf(dump_, "core %d egm %d tau %d\n", core_, egm_ ? 1 : 0, tau_ ? 1 : 0);
-    model_.keep_tau_windows(dump_ != nullptr);
+    if (!dump_) {
+      error("cannot open the dump file " + options.dump);
+    } else {
+      std::fprintf(dump_, "core %d egm %d tau %d\n", core_, egm_ ? 1 : 0, tau_ ? 1 : 0);
+      model_.keep_tau_windows(true);
+    }
   }
   if (!options.trace.empty()) {
     trace_ = std::fopen(options.trace.c_str(), "w");
@@ -660,9 +663,8 @@ void Bench::dump_config(const Config& config) {
   for (size_t r = 0; r < config.cal.size(); ++r) row_words("cal", r, config.cal[r]);
   for (size_t r = 0; r < config.jet.size(); ++r) row_words("jet", r, config.jet[r]);
   std::fprintf(dump_, "param");
-  for (int w = 0; w < 9; ++w) std::fprintf(dump_, " %x", config.params.word(w));
-  std::fprintf(dump_, " %x %x %x\n", config.params.tau_seed_thr, config.params.tau_iso_floor,
-               config.params.tau_iso_ratio);
+  for (uint32_t w = 0; w < DCT_PARAM_WORDS; ++w) std::fprintf(dump_, " %x", config.params.word(w));
+  std::fprintf(dump_, "\n");
 }
 
 void Bench::load_shadow(const Config& config, int apb_rows) {
