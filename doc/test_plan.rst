@@ -1400,8 +1400,9 @@ lock.
    * - ``top_tau_split``
      - The review's split deposit, T = 60 at core (5, P) with 40 or 60 at
        (5, P - 2), with and without 20 between them, gives one tau at
-       (5, P) of ET 100, 120 or 140. The worked example of the specification
-       and its variant with 40 at (5, 6). Equal-energy pairs at each of the
+       (5, P) of ET 100, 120 or 140, where P is 8 (4 at CORE 8). The worked
+       example of the specification and its variant with 40 at (5, 6), both
+       four rows lower at CORE 8. Equal-energy pairs at each of the
        14 offsets of the 3 x 5 footprint give one tau at the upper tower,
        and pairs at five offsets just outside it give two. The first tower
        takes each parity of the 2 x 2 blocks, or sits on a core edge with its
@@ -1476,8 +1477,8 @@ coverage data like the other three.
 Every tau entry of ``dv/tests.list`` was run on the tau finder as merged, with
 the project's runner on two jobs, and all 17 passed, with every frame matching
 the model and a latency of exactly 72 cycles on every frame. A full-build
-entry takes 3 to 10 seconds and a CORE 8 entry 1 to 4 seconds. The cover
-points below were read from the coverage data of one run of each test.
+entry takes 3 to 11 seconds and a CORE 8 entry 1 to 5 seconds. Each tau cover
+point in `Cover points`_ was reached in a CORE 8 run of the test named for it.
 
 Cover points
 ------------
