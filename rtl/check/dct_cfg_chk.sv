@@ -10,6 +10,11 @@ module dct_cfg_chk
     input logic psel,
     input logic penable,
     input logic pready,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic pslverr,
+    input logic access,
+    input logic [APB_DATA_W-1:0] write_bits,
     input dct_timing_t lnk_all_timing,
     input dct_tbl_req_t cfg_mem_req,
     input dct_tbl_rsp_t mem_cfg_rsp,
@@ -116,6 +121,54 @@ module dct_cfg_chk
   a_apb_progress :
   assert property (@(posedge clk) disable iff (!rst_n) apb_wait_cycles < APB_BOUND);
 
+  // LINK_STATUS.LOCKED as seen at the APB. A read returns the state of its access
+  // cycle, and a RESYNC write with access cycle a leaves it set in a + 1 and
+  // clears it from a + 2.
+  localparam int LINK_RESYNC_BIT = 0;
+
+  logic resync_write;
+
+  assign resync_write = access && pwrite && (paddr == REG_LINK_CTRL) && write_bits[LINK_RESYNC_BIT];
+
+  a_link_status_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (access && !pwrite && (paddr == REG_LINK_STATUS)) |=>
+      (prdata[LINK_STATUS_LOCKED] == $past(
+      lnk_cfg_locked
+  )));
+
+  a_resync_keeps_lock_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (resync_write && lnk_cfg_locked) |=> lnk_cfg_locked);
+
+  a_resync_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n) resync_write |=> ##1 !lnk_cfg_locked);
+
+  // A PARAM write to the shadow outside its drain is refused exactly while BUSY or
+  // ROLLBACK_PENDING is set in its access cycle. PHI_OFFSET has a range check of
+  // its own and is left out.
+  localparam int PARAM_BYTES = PARAM_WORDS * APB_STRB_W;
+  localparam int PHI_OFFSET_BYTE = PAR_PHI_OFFSET * APB_STRB_W;
+
+  logic param_in_a;
+  logic param_in_b;
+  logic phi_offset_address;
+  logic shadow_param_write;
+
+  assign param_in_a = (paddr >= REG_PARAM_A) && (int'(paddr) < int'(REG_PARAM_A) + PARAM_BYTES);
+  assign param_in_b = (paddr >= REG_PARAM_B) && (int'(paddr) < int'(REG_PARAM_B) + PARAM_BYTES);
+  assign phi_offset_address = (int'(paddr) == int'(REG_PARAM_A) + PHI_OFFSET_BYTE) ||
+      (int'(paddr) == int'(REG_PARAM_B) + PHI_OFFSET_BYTE);
+  assign shadow_param_write = access && pwrite && (paddr[APB_BYTE_W-1:0] == '0) &&
+      ((param_in_a && active_bank) || (param_in_b && !active_bank)) && !phi_offset_address &&
+      !shadow_in_use;
+
+  a_shadow_param_write_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_param_write |=> (pready && (pslverr == $past(
+      commit_pending || rollback_pending
+  ))));
+
 endmodule
 
 bind dct_cfg dct_cfg_chk #(
@@ -126,6 +179,11 @@ bind dct_cfg dct_cfg_chk #(
     .psel(psel),
     .penable(penable),
     .pready(pready),
+    .paddr(paddr),
+    .prdata(prdata),
+    .pslverr(pslverr),
+    .access(access),
+    .write_bits(write_bits),
     .lnk_all_timing(lnk_all_timing),
     .cfg_mem_req(cfg_mem_req),
     .mem_cfg_rsp(mem_cfg_rsp),

@@ -17,7 +17,10 @@ module dct_cfg_swap_chk
     input logic                           swap_cal_bank,
     input logic                           swap_apb_shadow_in_use,
     input logic                           swap_apb_armed,
+    input logic                           swap_apb_commit_pending,
     input logic                           swap_apb_rollback_pending,
+    input dct_result_e                    swap_apb_result,
+    input logic                           swap_apb_result_valid,
     input logic          [CHECKSUM_W-1:0] swap_apb_walk_crc
 );
 
@@ -128,6 +131,25 @@ module dct_cfg_swap_chk
       orbit_ahead
   ) <= FUTURE_LIMIT));
 
+  // The shadow lock ends in the first cycle of the new RESULT, and a failure
+  // finds it still locked in the cycle in which it is decided
+  logic shadow_locked;
+  logic result_failed;
+
+  assign shadow_locked = swap_apb_commit_pending || swap_apb_rollback_pending;
+  assign result_failed = swap_apb_result_valid && (swap_apb_result != RESULT_OK) &&
+      (swap_apb_result != RESULT_ROLLBACK);
+
+  a_unlock_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      shadow_locked
+  ) |-> swap_apb_result_valid);
+
+  a_failure_unlocks :
+  assert property (@(posedge clk) disable iff (!rst_n) result_failed |-> !shadow_locked && $past(
+      shadow_locked
+  ));
+
 endmodule
 
 bind dct_cfg_swap dct_cfg_swap_chk u_dct_cfg_swap_chk (
@@ -145,6 +167,9 @@ bind dct_cfg_swap dct_cfg_swap_chk u_dct_cfg_swap_chk (
     .swap_cal_bank(swap_cal_bank),
     .swap_apb_shadow_in_use(swap_apb_shadow_in_use),
     .swap_apb_armed(swap_apb_armed),
+    .swap_apb_commit_pending(swap_apb_commit_pending),
     .swap_apb_rollback_pending(swap_apb_rollback_pending),
+    .swap_apb_result(swap_apb_result),
+    .swap_apb_result_valid(swap_apb_result_valid),
     .swap_apb_walk_crc(swap_apb_walk_crc)
 );

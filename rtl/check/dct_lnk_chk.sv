@@ -9,21 +9,25 @@ module dct_lnk_chk
     localparam int LANES = GRID * GRID / 16,
     localparam int TPC   = GRID * GRID / 8
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              mem_all_clear_done,
-    input logic                              lanes_ready,
-    input logic                              locked,
-    input logic           [       BCN_W-1:0] cfg_lnk_orbit_len,
-    input dct_timing_t                       lnk_all_timing,
-    input dct_raw_tower_t [         TPC-1:0] lnk_cal_towers,
-    input logic           [         TPC-1:0] lnk_cal_bad,
-    input dct_xing_t                         lnk_cal_xing,
-    input logic                              lnk_cfg_locked,
-    input logic                              lnk_cfg_seeking,
-    input dct_lnk_err_t                      lnk_mon_errors,
-    input logic                              timing_lnk_issue,
-    input logic           [WORD_INDEX_W-1:0] timing_lane_word_s1
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic           [       LANES-1:0]                  lane_valid,
+    input logic           [       LANES-1:0][LANE_WORD_W-1:0] lane_data,
+    input logic           [       LANES-1:0]                  cfg_lnk_lane_mask,
+    input logic                                               cfg_lnk_resync,
+    input logic                                               mem_all_clear_done,
+    input logic                                               lanes_ready,
+    input logic                                               locked,
+    input logic           [       BCN_W-1:0]                  cfg_lnk_orbit_len,
+    input dct_timing_t                                        lnk_all_timing,
+    input dct_raw_tower_t [         TPC-1:0]                  lnk_cal_towers,
+    input logic           [         TPC-1:0]                  lnk_cal_bad,
+    input dct_xing_t                                          lnk_cal_xing,
+    input logic                                               lnk_cfg_locked,
+    input logic                                               lnk_cfg_seeking,
+    input dct_lnk_err_t                                       lnk_mon_errors,
+    input logic                                               timing_lnk_issue,
+    input logic           [WORD_INDEX_W-1:0]                  timing_lane_word_s1
 );
 
   logic [PHASE_W-1:0] phase;
@@ -163,6 +167,64 @@ module dct_lnk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lnk_mon_errors.valid |=> !lnk_mon_errors.valid);
 
+  // Lock timing. The first BC0 header of a collection is watched at the lane
+  // ports, and LOCKED may rise only LOCK_RISE cycles after such a header.
+  localparam int LOCK_RISE = 12;
+  localparam int BC0_BIT = LANE_WORD_W - SYNC_MARKER_W - 1;
+  localparam int COLLECT_W = $clog2(WORDS_PER_XING);
+
+  logic [LANES-1:0] port_header;
+  logic collect_open;
+  logic [COLLECT_W-1:0] collect_left_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_port_header
+    assign port_header[lane] = lane_valid[lane] && lane_data[lane][BC0_BIT]
+        && (lane_data[lane][LANE_WORD_W-1-:SYNC_MARKER_W] == SYNC_MARKER)
+        && !cfg_lnk_lane_mask[lane];
+  end
+
+  assign collect_open = lnk_cfg_seeking && |port_header && (collect_left_q == '0)
+      && !cfg_lnk_resync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collect_left_q <= '0;
+    end else if (cfg_lnk_resync) begin
+      collect_left_q <= '0;
+    end else if (collect_open) begin
+      collect_left_q <= COLLECT_W'(WORDS_PER_XING - 1);
+    end else if (collect_left_q != '0) begin
+      collect_left_q <= collect_left_q - 1'b1;
+    end
+  end
+
+  // Openings of the last LOCK_RISE cycles, the oldest on top
+  logic [LOCK_RISE-1:0] open_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_history_q <= '0;
+    end else if (collect_open || (open_history_q != '0)) begin
+      open_history_q <= {open_history_q[LOCK_RISE-2:0], collect_open};
+    end
+  end
+
+  a_lock_after_first_header :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lnk_cfg_locked
+  ) |-> open_history_q[LOCK_RISE-1]);
+
+  // Only a resync unlocks, in the cycle after its strobe
+  a_unlock_after_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_lnk_resync |=> !lnk_cfg_locked);
+
+  a_unlock_only_by_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      lnk_cfg_locked
+  ) |-> $past(
+      cfg_lnk_resync
+  ));
+
 endmodule
 
 bind dct_lnk dct_lnk_chk #(
@@ -170,6 +232,10 @@ bind dct_lnk dct_lnk_chk #(
 ) u_dct_lnk_chk (
     .clk                (clk),
     .rst_n              (rst_n),
+    .lane_valid         (lane_valid),
+    .lane_data          (lane_data),
+    .cfg_lnk_lane_mask  (cfg_lnk_lane_mask),
+    .cfg_lnk_resync     (cfg_lnk_resync),
     .mem_all_clear_done (mem_all_clear_done),
     .lanes_ready        (lanes_ready),
     .locked             (lnk_cfg_locked),
