@@ -5,7 +5,7 @@ The design is synthesized and timed at full size, and laid out at a reduced
 region size unit by unit. Both flows use the OpenROAD flow scripts on the
 ASAP7 platform, with Yosys reading the RTL through slang, and both need
 ``FLOW_HOME`` to point at the flow scripts. At ``CORE=8`` (a 16 x 16 grid with
-16 lanes) the synthesized design still has about 680,000 cells, far more than
+16 lanes) the synthesized design had 684,247 cells before the tau finder, far more than
 one layout run can take, so ``make pnr`` lays out every unit on its own and
 splits the units that are past 40,000 cells.
 
@@ -21,12 +21,14 @@ The reset net is not buffered before placement, so only data pins are timed.
 The ports get delays of 0.834 ns (max) and 0 (min). ``make synth-lite`` does
 the same for the lite build.
 
-The figures below come from ``make synth`` with ``SYNTH_CORES=3``, run from
-scratch on the RTL of commit 3946c93, which took about an hour on a shared
-machine. The lite row comes from ``make synth-lite`` on the same RTL, which
-took 28 minutes. Per-unit figures of the lite build are not given here. The
-area includes the macros. A unit's slack is the worst over its endpoints in
-the assembled design, so its worst path may start in another unit.
+The figures below come from ``make synth`` with ``SYNTH_CORES=2``, run from
+scratch on the RTL of commit 4b0a79f, which took an hour on a shared machine.
+The later RTL changes of dct_cal and dct_sum only take the same schedule
+constants from dct_pkg by name. The area includes the macros. A unit's slack
+is the worst over its endpoints in the assembled design, so its worst path may
+start in another unit. The lite build was last synthesized before the tau
+finder (1,265,285 cells, +692 ps with ``make synth-lite`` on commit 3946c93)
+and has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -50,35 +52,41 @@ the assembled design, so its worst path may start in another unit.
      - 27,858
      - +1466
    * - dct_egm
-     - 236,187
+     - 224,002
      - 14,658
      -
-     - 27,713
-     - +1603
+     - 26,910
+     - +1610
+   * - dct_tau
+     - 188,547
+     - 10,074
+     -
+     - 22,265
+     - +1556
    * - dct_jet
-     - 329,059
+     - 328,992
      - 30,642
      -
-     - 41,265
-     - +1647
+     - 41,271
+     - +1643
    * - dct_sum
-     - 173,601
-     - 7,627
+     - 173,377
+     - 7,097
      -
-     - 19,554
-     - +1567
+     - 19,378
+     - +1555
    * - dct_srt
-     - 56,113
-     - 4,784
+     - 69,453
+     - 5,742
      -
-     - 6,782
+     - 8,292
      - +1581
    * - dct_out
-     - 13,332
-     - 3,350
+     - 14,734
+     - 3,746
      -
-     - 2,145
-     - +1363
+     - 2,378
+     - +1400
    * - dct_mem
      - 242,289
      - 24,111
@@ -86,48 +94,41 @@ the assembled design, so its worst path may start in another unit.
      - 93,537
      - +1257
    * - dct_cfg
-     - 5,785
-     - 588
+     - 6,344
+     - 658
      -
-     - 706
-     - +716
+     - 782
+     - +885
    * - dct_mon
-     - 33,829
+     - 33,751
      - 3,599
      -
-     - 4,230
-     - +1688
+     - 4,237
+     - +1664
    * - dct_spy
-     - 65,156
+     - 65,052
      - 6,613
      - 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39
-     - 89,420
-     - +1076
+     - 89,383
+     - +1130
    * - dct_top, full build
-     - 1,592,172
-     - 143,406
+     - 1,783,362
+     - 154,374
      - 71
-     - 341,968
-     - +716
-   * - dct_top, lite build
-     - 1,265,285
-     - 120,265
-     - 40
-     - 221,687
-     - +692
+     - 365,049
+     - +885
 
-No endpoint fails setup in either build, and the worst hold slack of the full
-build is +17 ps with an ideal clock. The top level itself holds only the reset
-synchronizer (5 cells), and its output ports have +1737 ps. The worst path of
-the full build (+716 ps) starts at the APB address input, which uses 834 ps of
-the period as its input delay. It runs through the register decode of dct_cfg
-(a CANCEL write, which checks the swap flip) into the checksum register of
-dct_cfg_swap.
+No endpoint fails setup, and the worst hold slack is +16 ps with an ideal
+clock. The top level itself holds only the reset synchronizer (5 cells), and
+its output ports have +1741 ps. The worst path (+885 ps) starts at the APB
+address input, which uses 834 ps of the period as its input delay, and runs
+through the register decode of dct_cfg into the result register of
+dct_cfg_swap. The tau finder's worst path (+1556 ps) runs from the step index
+through the row store's window mux into the 7-high column sums.
 
-OpenSTA reports 11,572 pins that break slew or capacitance limits. In the one
-run that was broken down (11,456 pins), 8,467 were set and reset pins on the
-reset net and 2,989 other cell pins, most of them in dct_lnk and dct_mem.
-Synthesis places no buffers, so we leave these to the layout.
+OpenSTA reports 13,440 pins that break slew or capacitance limits. Most of
+them are set and reset pins on the reset net, which synthesis does not buffer,
+so we leave these to the layout.
 
 Layout
 ------

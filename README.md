@@ -2,10 +2,10 @@
 
 dct is the processing core of a regional calorimeter trigger ASIC. It takes a
 24 x 24 tower grid (a 16 x 16 core and a 4-tower halo) from 36 link lanes,
-calibrates every tower, finds e/gamma clusters and 9 x 9 jets with pile-up
-subtraction, forms ET, HT, missing ET and missing HT, keeps the 12 highest jets
-and e/gamma candidates, and sends two 64-bit output lanes exactly 72 cycles
-after a crossing's last input word. It runs on one 360 MHz clock, nine cycles
+calibrates every tower, finds e/gamma clusters, isolated taus and 9 x 9 jets
+with pile-up subtraction, forms ET, HT, missing ET and missing HT, keeps the 12
+highest jets and e/gamma candidates and the 4 highest taus, and sends two 64-bit
+output lanes exactly 72 cycles after a crossing's last input word. It runs on one 360 MHz clock, nine cycles
 per 40 MHz bunch crossing, and is written in SystemVerilog.
 
 The calibration and jet tables sit in single-port SRAM protected by a
@@ -27,8 +27,11 @@ but `make pnr` has passed only 14 of its 33 layout units.
    +---------+  tower frame   +---------+  calibrated rows  +---------+  64 slots  +---------+
    | dct_lnk |--------------->| dct_cal |--------+--------->| dct_egm |----------->|         |
    | align,  |                +---------+        |          +---------+            |         |
-   | checks, |                     ^ CAL reads   |          +---------+  16 jets   | dct_srt |  +---------+
-   | timing  |                     |             +--------->| dct_jet |---+------->| top 12  |->|         |
+   | checks, |                     |             +--------->| dct_tau |----------->|         |
+   | timing  |                     |             |          +---------+  64 slots  |         |
+   |         |                     ^ CAL reads   |          +---------+  16 jets   | dct_srt |  +---------+
+   |         |                     |             +--------->| dct_jet |---+------->| top 12, |->|         |
+   |         |                     |             |          |         |   |        | top 4   |  |         |
    +---------+                +---------+        |          +---------+   |        +---------+  | dct_out |--> out_valid/out_data x2
         ^ phase, BCN          | dct_mem |<-------|------------- JET reads |                     | frames, |
         |                     | banks,  |        |          +---------+   |                     | CRC     |
@@ -52,14 +55,22 @@ events of every unit and drives `irq`. Neither is drawn.
   inputs kept saturated.
 - e/gamma clusters from 3 x 3 local maxima with the asymmetric tie rule, H/E
   cut and isolation ring (left out with `EGM_EN=0`).
+- Taus from the tower total: a seed test over the 3 x 5 cluster footprint with
+  the same tie rule, the 3 x 3 sum plus the larger of the two phi strips, and
+  isolation over the 7 x 7 window with a floor and a ratio (left out with
+  `TAU_EN=0`; the build without e/gamma and spy keeps it).
 - 9 x 9 jets from separable strip sums, donut pile-up from the three lowest
   strips, calibration through the eta-by-ET table.
 - ET, HT, missing ET and missing HT with a pipelined CORDIC and 144 phi bins.
-- Top-12 jets and e/gamma candidates, two output frames with CRC-16.
+- Top-12 jets and e/gamma candidates and top-4 taus, two output frames with
+  CRC-16, the taus in word 7 of both lanes.
 - Table memory with in-line correction, write-back, scrubbing, read-modify-write
   with incremental check update, row and bank clear, and a CRC-32 checksum walk.
 - Commit at a named orbit, rollback, drain of the old bank, epoch and
-  CONFIGURED flag in every header.
+  CONFIGURED flag in every header. The checksum covers 12 parameter words in
+  every build, the three tau words included, so software that checksummed 9
+  words before the tau finder must add words 9 to 11 or its commits fail with
+  MISMATCH.
 - Spy rings of the last 64 crossings of the aligned input (every lane's nine
   words with their valid bits) and of both output lanes, paired entry by
   entry, frozen by a register or event trigger after 0 to 63 more crossings,
@@ -77,7 +88,7 @@ events of every unit and drives `irq`. Neither is drawn.
 
 | Folder | Content |
 | --- | --- |
-| `rtl/` | RTL, one module per file. `dct_full.f` and `dct_lite.f` list the full build and the build without e/gamma and spy, and `check/` holds the bound checkers with their lists `dct_check.f` and `dct_check_lite.f`. Lint waivers are in `lint/`. |
+| `rtl/` | RTL, one module per file. `dct_full.f` and `dct_lite.f` list the full build and the build without e/gamma and spy, and `check/` holds the bound checkers with their lists `dct_check.f` and `dct_check_lite.f`. The build without the tau finder (notau) uses the full lists with `TAU_EN=0`. Lint waivers are in `lint/`. |
 | `doc/` | `interface.rst` (ports, frames, registers and rules), `microarchitecture.rst`, `physical_design.rst`, `design_review.rst`, `test_plan.rst` and `protocol_model.rst` |
 | `sw/` | `dct_regs.h`, the register header |
 | `dv/` | reference model (`model/`), top-level harness (`tb/`), unit testbenches (`unit/`), Python checks (`py/`), formal proofs (`formal/`), mutants (`mutants/`), coverage exclusions (`coverage/`), netlist test (`netlist/`), test runner (`scripts/`), test list (`tests.list`) and test inputs (`tests/cases/`) |
@@ -96,8 +107,8 @@ make lint elab test coverage formal mutants
 served and used as named) into a venv under `build/` and ccache with apt if it is missing. It
 expects Verilator, slang, Yosys, SymbiYosys and Icarus on the PATH and prints
 the wall and CPU time of every target. `JOBS` sets the compile and test jobs
-(all cores by default), and `BUILD=full` or `BUILD=lite` limits lint and elab
-to one build. A single test runs as, for example,
+(all cores by default), and `BUILD=full`, `BUILD=lite` or `BUILD=notau`
+limits lint and elab to one build. A single test runs as, for example,
 `build/tb-core8/Vdct_tb +test=top_rollback +seed=16`, and the test plan
 (Running a test) gives its options. The runner prints the wall and CPU time of
 every entry and starts the entries that cost most in `dv/test_costs.tsv`
@@ -107,10 +118,10 @@ written again with `python3 dv/scripts/run_tests.py dv/tests.list --jobs 2
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full and the lite build |
-| `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the full, the lite and the notau build |
+| `make elab` | Yosys reads the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests.list`, the top-level tests writing coverage data |
-| `make coverage` | merges and reports the line, branch and cover point coverage that the top-level tests of `make test` wrote on the full, lite and CORE 8 builds |
+| `make coverage` | merges and reports the line, branch and cover point coverage that the top-level tests of `make test` wrote on the full, lite, CORE 8 and notau builds |
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap and the alignment lock |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (`MUTANT_IDS` picks rows). A baseline takes the pass of its test from `make test` when no source file has changed since that run began |
 | `make model` | Murphi model of the table access protocol (outside CI) |
@@ -131,7 +142,8 @@ point is counted at the start of every statement block and at each arm of
 `if`, `else if`, `else` and `case`, and the taken and not-taken points of an
 `if` without `else` are reported as branches. A point counts as hit when any
 instance in any build reached it. Every cover property of
-`rtl/check/dct_cover.sv` and `rtl/check/dct_spy_cover.sv` names the test plan
+`rtl/check/dct_cover.sv`, `rtl/check/dct_tau_cover.sv` and
+`rtl/check/dct_spy_cover.sv` names the test plan
 case that must reach it, and a missed one fails the target. Every exclusion is
 listed with its reason in `dv/coverage/exclusions.tsv`, and an excluded
 function or arm fails the target when one of its points is hit or its code is
