@@ -156,7 +156,8 @@ fast corner.
 Each layout unit is one line of ``syn/pnr/units.mk`` with its run name, module
 and parameters. dct_lnk, dct_cal, dct_egm, dct_jet and dct_sum are past 40,000
 cells at ``CORE=8`` when synthesized whole (84,688, 104,009, 60,111, 130,234
-and 96,910), so each is laid out as its children and its own logic. The table
+and 96,910), and the layout units of dct_tau add up to 67,090 cells, so each
+is laid out as its children and its own logic. The table
 memory is laid out as its CAL slice (``dct_mem_slice`` with 8 rows), its JET
 slice (32 rows), the maintenance engine and its own logic. The own logic is
 the unit itself with its children as black boxes, which a fourth field of its
@@ -176,7 +177,10 @@ out on the child's line. The 16 link lanes differ only in ``LANE_ID``, a
 constant that the header check compares with one field of the aligned word, so
 lane 0 stands for the other 15 (3,910 to 3,936 cells each). The row store of
 dct_egm is cut into four slices of eta columns, and the two middle slices are
-identical and laid out once. ``dct_jet_strip`` is only the wiring of its four
+identical and laid out once. dct_tau keeps its row store in two slices of
+``dct_row_store``, the same module with its own parameters, and is laid out
+as the two slices, stage 1 (``dct_tau_column``), stages 2 and 3
+(``dct_tau_cand``) and its own logic. ``dct_jet_strip`` is only the wiring of its four
 children, so it has no own-logic unit and stays a black box of
 ``dct_jet_glue``. dct_spy (37,114 cells) is laid out whole.
 
@@ -320,8 +324,8 @@ of dct_cfg_swap).
      -
      -
      - not laid out
-   * - ``dct_egm_store`` (the two middle slices)
-     - 9,212
+   * - ``dct_egm_store`` (the two middle slices, ``dct_row_store``)
+     - 8,278
      -
      -
      -
@@ -331,7 +335,7 @@ of dct_cfg_swap).
      -
      -
      - not laid out
-   * - ``dct_egm_store_first``
+   * - ``dct_egm_store_first`` (laid out as ``dct_egm_store`` before the shared row store, 6,618 cells now)
      - 7,430
      - +300.7
      - +699.7
@@ -342,7 +346,7 @@ of dct_cfg_swap).
      - 35 min
      - 2.9
      - pass
-   * - ``dct_egm_store_last``
+   * - ``dct_egm_store_last`` (laid out as ``dct_egm_store`` before the shared row store, 6,618 cells now)
      - 7,430
      - +292.8
      - +722.4
@@ -386,6 +390,61 @@ of dct_cfg_swap).
      - 1 h 11 min
      - 9.6
      - pass
+   * - ``dct_tau_store_first``
+     - 9,815
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished
+   * - ``dct_tau_store_last``
+     - 9,815
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_tau_column``
+     - 20,617
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_tau_cand``
+     - 20,096
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - ``dct_tau_glue``
+     - 6,747
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not finished
    * - ``dct_jet_strip_row``
      - 19,440
      -
@@ -432,15 +491,15 @@ of dct_cfg_swap).
      - pass
    * - ``dct_jet_seed``
      - 24,259
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +959.1
+     - +1496.7
+     - +24.2
+     - +15.4
+     - 0
+     - 0
+     - 1 h 08 min
+     - 6.3
+     - pass
    * - ``dct_jet_pileup``
      - 39,006
      -
@@ -454,16 +513,15 @@ of dct_cfg_swap).
      - not laid out
    * - ``dct_jet_calib``
      - 12,157
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished, the kernel stopped the router for lack of memory after
-       85 minutes
+     - +706.0
+     - +1391.1
+     - +21.0
+     - +18.4
+     - 0
+     - 0
+     - 46 min
+     - 4.0
+     - pass
    * - ``dct_jet_glue``
      - 8,692
      -

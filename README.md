@@ -153,13 +153,15 @@ gone. The test plan (Cover points) gives the details.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 120 top-level entries (minimum and maximum 72 in each), counted by the testbench independently of the model | `make test` (`top_latency_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal in all 142 entries of `dv/tests.list` (120 top-level, on the full, lite and CORE 8 builds), 369,633 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 662e149, and no entry is listed as a known issue | `make test` |
+| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 151 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, saturated towers everywhere included, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_tau_saturated_*` and every `top_*` test) |
+| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 151 top-level entries of `dv/tests.list` (49 full, 18 lite, 82 CORE 8 and 2 notau), 384,866 frames with 0 mismatched, on commit 01507fd with `make test JOBS=4`; 174 of the 176 entries passed, and the two that did not are in the known issues | `make test` |
+| Tau finder against the specification | every tau of every frame as specified, at every footprint offset, edge, tie and isolation boundary | the 17 `top_tau_*` entries pass on the full, lite, CORE 8 and notau builds, each checking word 7 against its own reading of the specification besides the model, and the unit testbench compares 1,930 crossings (12,877 candidates) at CORE 16 and 1,961 (3,420) at CORE 8 with a whole-grid reference | `make test` (`top_tau_*`, `tau_core16`, `tau_core8`) |
+| Tau sums against NumPy | exact | C3, N, S, C, W and I of 9,570 seeds exact (2,562 and 501 strip ties, 3,865 isolated), word 7 equal to the NumPy top 4 | `make test` (`numpy_window`, `numpy_tau_core8`) |
 | Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,255 frames), with a lane losing alignment across every third swap, and 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
-| Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,039 crossings) | `make test` (`numpy_sums`) |
+| Missing ET magnitude against double precision | within 1% or 2 LSB | worst 0.51 LSB (MET and MHT over 1,040 crossings) | `make test` (`numpy_sums`) |
 | Missing ET phi against double precision | within one of 144 bins | worst 0.004 bins (vectors of 1 LSB and more) | `make test` (`numpy_sums`) |
 | CORDIC alone, 200,000 vectors | as above | bit exact with an independent model, worst magnitude error 8.6 LSB (0.26 of the allowed), phi within one bin from 1 ET | `make test` (`cordic_random`, `cordic_numpy`) |
-| 9 x 9 jet window sums against NumPy | exact | exact (1,933 jets, and 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
+| 9 x 9 jet window sums against NumPy | exact | exact (1,608 jets, and 3.8 M sums in the unit test) | `make test` (`numpy_window`, `jet_window_numpy`) |
 | 3-bit clustered upsets passing silently | under 0.1% of 100,000 | 0 of 100,000 in one row, 0 of 228,834 rows from 3 x 3 clusters | `make test` (`codec`) |
 | 3-bit clustered upsets passing silently through dct_mem (datapath ports, scrubber, table reads) | under 0.1% of 100,000 | 0 of 100,602 at CORE 8 (89,100 through the datapath ports, 10,800 through the scrubber, 702 through table reads), 1,814 detected and the rest corrected | `make test` (`mem_upsets_core8`) |
 | Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | decoding proved by k-induction on an 8-slot row (5 data and 3 check symbols), at depth 4 and at depth 3 for the two-symbol detection. Encoding and the narrow write proved without a bound (ABC BDD collapse, then pdr) on the full 28-slot, 256-bit row: the encoder's row is a codeword carrying its data, and a narrow write over a codeword equals a fresh encode of the merged data | `make formal` (`formal-codec`) |
@@ -167,17 +169,17 @@ gone. The test plan (Cover points) gives the details.
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s). A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent | 30 drawn (codec, jet finder, CORDIC, link ingest, table memory, e/gamma finder, configuration, calibration, sums, sorter, spy, monitor), 15 control and 15 datapath. Clean-clone run on commit 662e149: 28 killed, 1 proved equivalent with eqy (m11), 1 waived with its reason (m32, an enable term that is redundant) | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.4% (867 of 872 points), branches 99.8% (911 of 913), 90 of 90 cover points hit, over the 120 top-level entries on the full, lite and CORE 8 builds in the clean-clone `.ci/run` on commit 662e149, with the 38 exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (926 of 930 points), branches 99.8% (959 of 961), 97 of 97 cover points hit (the six of the tau finder included), over the 151 top-level entries on the full, lite, CORE 8 and notau builds on commit 01507fd, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 14 of the 33 layout units pass, 18 are not laid out, 1 did not finish and none failed its check. Over the 14 the smallest setup slack is +292.8 ps (WC, `dct_egm_store_last`) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Physical design, Layout | `make pnr` |
-| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on (684,247 cells, RTL of commit 3946c93) | `make netlist-test` |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +716 ps, 0 failing endpoints, hold +17 ps (ideal clock), every unit of the full build (1,592,172 cells) on the RTL of commit 3946c93, and +692 ps for the lite build (1,265,285 cells). Per unit in Physical design, Synthesis | `make synth` and `make synth-lite` |
+| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed with SRAM models that drive X after a cycle without a read: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 07 min and 7.4 GB. This ran on the RTL of the first release (commit 83d42d8), before the tau finder | `make netlist-test` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +885 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build with the tau finder (1,783,362 cells, dct_tau 188,547 with +1556 ps) on the RTL of commit 4b0a79f. The lite build was last timed before the tau finder (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
 
 In that coverage run every RTL file is at 100% of its own lines and branches
 after the exclusions, except two. Their missed points are not excluded.
 
 | File | Lines | Branches | Points missed |
 | --- | ---: | ---: | --- |
-| `dct_cfg.sv` | 113 of 117 | 54 of 56 | the `default` arms of the register decode, the read mux, the parameter update and the APB state, which every value of their selector already names |
+| `dct_cfg.sv` | 127 of 130 | 48 of 50 | the `default` arms of the parameter update and of the two cases on the APB state, which no reachable value of their selector takes |
 | `dct_spy.sv` | 62 of 63 | 28 of 28 | the `default` arm of the write decode, which every target of the window already names |
 
 ### Run times
@@ -203,23 +205,22 @@ process that the target waited for.
 
 | Issue | Reason |
 | --- | --- |
-| `make pnr` has passed 14 of its 33 layout units, and the other 19 have no finished layout | They were not run for lack of machine time, because a layout took 16 minutes to 2 h 49 min on two or three threads of a shared machine and 14 units have 15,000 to 39,000 cells. No layout has failed its check, but the kernel stopped the router of `dct_jet_calib` for lack of memory, and dct_cfg was laid out before its last RTL changes. |
-| The units whose die is set by their port count have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and whether an 80% pin fill on M4 to M7 routes without DRC is not known. They pass pin and global placement, where the placer estimates the worst 0.5% of the routing tiles of `dct_lnk_glue` at 1.75 times their capacity. |
-| The sub-units of dct_lnk, dct_cal, dct_egm, dct_jet, dct_sum and dct_mem are never assembled into their unit | No layout contains the wiring between them, so a path from one sub-unit into another is timed only in pieces against the port delays at each end. |
-| The port delays of `make pnr` are a model, not a budget from a top-level layout | Ports are timed from one reference flop of the unit (the DFF with the lowest instance name, because the tree does not exist when the SDC is read), which loosens flop-to-port setup by that flop's insertion delay and is off by its skew from the rest of the tree, and the minimum delays (20 ps in, 0 ps out) are estimates. Timed from the ideal clock instead, dct_out and the JET slice were 77 to 200 ps short of hold after clock tree synthesis. |
-| Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay (22,684 cells for `dct_jet_strip_tower` against 17,756 with the 2.78 ns target), and yosys loses some multi-operand adders in the sum trees of `dct_egm_column` and `dct_egm_cand`. This makes dct_egm 236,187 cells at full size, 54,155 more than as one module with the same 14,658 flops, and the children of `dct_jet_strip` 10,960 cells more at `CORE=8` than the module whole. |
-| 11,572 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
-| `make netlist-test` takes one to two hours and 7.4 GB from scratch | The whole `CORE=8` netlist (684,247 cells) is compiled and simulated in Icarus at once. |
-| The fakeram models of `make netlist-test` keep their read data through idle cycles | The platform's models drive X after a cycle without `ce_in`, so a unit that sampled read data late would still pass the netlist test. The RTL model of dct_sram_sp inverts the word after its valid cycle, so the RTL tests would catch such a unit. |
-| CI takes more than half an hour | The last two-core run took 75 minutes (see Run times), inside the 120-minute limit. Most of it is the simulation of the design in the top-level tests. |
-| dct_sum pairs the MET of a crossing with its MHT by looking up the BCN in a four-entry buffer | A crossing that found no match would go out with ET, MET and phi of zero and no flag. The checker assertion `a_met_parked` has never fired, but a fixed-delay pipe would rule the mismatch out by construction. |
-| Some schedule offsets are written out per `CORE` instead of derived from the schedule | The offsets of dct_out (41 and 35 cycles) and dct_srt (21 and 13) are checked by assertions but would not follow a change of the schedule by themselves. |
-| Literal widths remain in some RTL files | The row group index in dct_cal, dct_egm, dct_egm_store and the `dct_jet_strip` modules, the checksum, strobe and row widths in dct_mem_maint, and the address slices and status bit positions in dct_cfg, dct_cfg_swap and dct_spy do not yet use the names that dct_pkg has for them. |
-| Three state registers load without an explicit enable | These are the APB state machine of dct_cfg, the commit state machine of dct_cfg_swap and the reset synchronizer, whose comment gives its reason. |
-| The interface specification still leaves some meetings open | A ROLLBACK with its access cycle in the phase 0 of a BC0 crossing, a shadow write at the end of a drain, whether a ROLLBACK accepted before the lock crossing swaps at its phase 0, and whether drain crossings are counted while the block is unlocked are not specified, and the tests keep out of these cycles. |
-| `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes stay in mid-crossing and playback uses only entries of the last capture, where the specification leaves the outcome open. The model does not keep the write-back register of every position, so it cannot time the scrubber, and the tests place some upsets only where it can (see the test plan, Monitor counters and interrupt). |
-| The swap proof stops at the tag leaving dct_cal | dct_egm, dct_jet and dct_sum take their parameters and JET bank from that tag, and their use of it is checked in simulation only. |
-| The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame (listed in Table access protocol model, What the model leaves out). The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
+| `make pnr` has passed 16 of its 38 layout units, and the other 22 have no finished layout | Layouts take 20 minutes to 3 hours each on two threads of a shared machine, and 15 units have 15,000 to 39,000 cells, so most were not run for lack of machine time. No layout has failed its check. The router of `dct_jet_pileup` was stopped by the kernel for lack of memory at 8.6 GB while other jobs shared the machine, as `dct_jet_calib`'s was in an earlier round, and its second run and those of `dct_sum_cordic_met` and two tau units had not finished when this was written. dct_cfg, `dct_egm_store_first` and `dct_egm_store_last` were laid out before their last RTL changes (the tau parameters, and the move of the e/gamma row store into the shared `dct_row_store`, which took 812 cells off each slice). |
+| The units whose die is set by their port count have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and whether an 80% pin fill on M4 to M7 routes without DRC is not known. They pass pin and global placement. |
+| The sub-units of dct_lnk, dct_cal, dct_egm, dct_tau, dct_jet, dct_sum and dct_mem are never assembled into their unit | No layout contains the wiring between them, so a path from one sub-unit into another is timed only in pieces against the port delays at each end. |
+| The port delays of `make pnr` are a model, not a budget from a top-level layout | Ports are timed from one reference flop of the unit, which loosens flop-to-port setup by that flop's insertion delay, and the minimum delays (20 ps in, 0 ps out) are estimates. |
+| Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
+| 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
+| `make netlist-test` has not been run with the tau finder, and `make synth-lite` not since it was added | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list now includes dct_tau. |
+| `mon_memory_full` fails: a MON_MEM_UE counter reads one less than the model expects | The model ends the exposure of every row of a BANK clear at the clear's `pready`, while the specification writes row j in data cycle j, so a scrub read between the two counts a UE in the model only. The design follows the specification. The entry is listed in `dv/tests.list` as a known issue. |
+| `top_stress_wide_s4` fails its own check that the run reached every kind of stimulus | Every frame and response matches the model, but with the 12-word walk this seed's adaptive stimulus made only two commits in 300 rounds. The entry is listed in `dv/tests.list` as a known issue. |
+| The model follows the design's APB response in two windows | Around a lock (ROLLBACK and COMMIT while LOCKED rises) and in the cycle after a failed commit unlocks the shadow, the model takes SLVERR or OKAY from the design. The specification now gives both cycles (Lock, and Commit), and no directed test writes the shadow at the unlock boundary yet. |
+| Mutants m36 and m37 are waived, and m33 is proved equivalent on an elaboration check | m36 keeps two unread flag columns and m37 changes the reset value of a tag that is read only with its valid, so neither can be seen at the ports, and eqy on the flattened dct_tau did not finish. m33 fell on a parameter check that the draw script should have skipped; the script is fixed and m39 was drawn for the monitor with it. |
+| dct_mon's register decode and one spy checker keep literal field widths | The review of named widths covered the units listed for it, and dct_mon and `dct_spy_ctrl_chk` were not among them. |
+| CI takes more than half an hour | See Run times. Most of it is the simulation of the design in the top-level tests. |
+| `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes stay in mid-crossing and playback uses only entries of the last capture, where the specification leaves the outcome open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
+| The swap proof stops at the tag leaving dct_cal | dct_egm, dct_tau, dct_jet and dct_sum take their parameters and JET bank from that tag, and their use of it is checked in simulation only. |
+| The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
 | The SATURATED status and a clear that meets a saturated counter are not reached at the top level | A 16-bit lane field needs 65,535 bad frames, so they are left to the unit testbench of dct_mon. |
-| Coverage counts only the top-level tests, and 38 line and branch points are excluded | The unit tests do not run on coverage builds. Of the excluded points, 33 are in constant functions that run only at elaboration, 4 are `return` arms of dct_spy_ring that Verilator 5.052 cannot count, and 1 is the saturating update of dct_mon_counter, which only the monitor unit tests reach. |
+| Coverage counts only the top-level tests, and some line and branch points are excluded | The unit tests do not run on coverage builds. The exclusions are constant functions that run only at elaboration, `return` arms of dct_spy_ring that Verilator 5.052 cannot count and the saturating update of dct_mon_counter, each with its reason in `dv/coverage/exclusions.tsv`. |
 | A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline`. The cause, probably the random initial state of the two binaries, was not found. |
