@@ -207,5 +207,6 @@ of the block as built. The plan was fixed as each row states.
      - The tau words are mapped and walked in every build, and the interface
        specification gives the 12-word walk timing. CAPS bit 2 (TAU) tells
        software whether the build has the tau finder.
-     - the 12-word commit tests (tau parameters changed, checksum over 12
-       words) on the full, lite and notau builds, and the walk timing tests
+     - ``top_commit_tau`` on the full, lite and notau builds (tau parameters
+       changed, checksum over 12 words, a 9-word checksum refused with
+       MISMATCH), ``top_rollback_tau`` and the walk timing tests
