@@ -16,6 +16,8 @@ namespace {
 constexpr uint64_t kVisible = 3;
 constexpr uint64_t kMemDecode = 6;
 constexpr uint64_t kWriteBack = 2;
+// a table write or clear raises pready two cycles after its last SRAM write
+constexpr uint64_t kWriteReady = 2;
 constexpr uint64_t kFoldMargin = 40;
 // JET datapath reads of the seeds in P0 + 27 + (CORE/8)*b + c % (CORE/8)
 constexpr uint64_t kJetReadFirst = 27;
@@ -84,6 +86,13 @@ void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found)
       exposure.end = std::max(cycle, exposure.start);
       exposure.scrub_found = scrub_found && !exposure.uncorrectable;
     }
+  }
+}
+
+void MonModel::end_exposure_written(int sram, int row, uint64_t written) {
+  for (MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.row == row && exposure.start <= written && exposure.end > written)
+      exposure.end = std::max(written, exposure.start);
   }
 }
 
@@ -188,6 +197,23 @@ uint64_t MonModel::phase8_count(uint64_t first, uint64_t last) const {
   auto low = std::lower_bound(phase8_.begin(), phase8_.end(), first);
   auto high = std::upper_bound(phase8_.begin(), phase8_.end(), last);
   return high > low ? static_cast<uint64_t>(high - low) : 0;
+}
+
+// Phase 8s not yet seen are taken to come every 9 cycles after the last one
+bool MonModel::in_phase8(uint64_t cycle) const {
+  if (phase8_.empty()) return false;
+  if (cycle > phase8_.back()) return (cycle - phase8_.back()) % 9 == 0;
+  return std::binary_search(phase8_.begin(), phase8_.end(), cycle);
+}
+
+uint64_t MonModel::data_cycle_before(uint64_t last, int count) const {
+  uint64_t cycle = last;
+  while (cycle > 0 && in_phase8(cycle)) --cycle;
+  for (int step = 0; step < count && cycle > 0; ++step) {
+    --cycle;
+    while (cycle > 0 && in_phase8(cycle)) --cycle;
+  }
+  return cycle;
 }
 
 MonRange MonModel::scrub_reads(int table, int position, uint64_t first, uint64_t last) const {
@@ -677,8 +703,8 @@ void DctModel::repair_seen(int sram, int row) {
   mon_.disturb(sram < kSramJetA ? 0 : 1, sram % 32, phase8, phase8);
 }
 
-// A row was rewritten by APB or a clear, so its upset is gone and any pending
-// write-back of the SRAM may be discarded
+// A row was rewritten in cycle W by APB or a clear, so its upset is gone and
+// any pending write-back of the SRAM may be discarded
 void DctModel::mon_row_written(int sram, int row, uint64_t cycle) {
   mon_.sram_written(sram);
   bool pending = false;
@@ -694,6 +720,7 @@ void DctModel::mon_row_written(int sram, int row, uint64_t cycle) {
   }
   if (row >= 0) {
     mon_.end_exposure(sram, row, cycle, false);
+    mon_.end_exposure_written(sram, row, cycle);
     awaiting_.erase({sram, row});
     episodes_.erase({sram, row});
   }
@@ -869,19 +896,26 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
       if (read && status != codec::Status::kClean)
         mon_memory_read(addr_table(addr), addr_bank(addr), kMonKindApb, status == codec::Status::kUncorrectable, access,
                         edge, refused && !result.slverr_known);
-      if (!refused) mon_row_written(sram, index, edge);
+      if (!refused) mon_row_written(sram, index, before(edge, kWriteReady));
     }
     if (addr == DCT_REG_TABLE_CLEAR && !refused) {
       if (clear_row) {
-        mon_row_written(clear_sram, clear_index, edge);
+        mon_row_written(clear_sram, clear_index, before(edge, kWriteReady));
       } else {
+        // Row j of every SRAM is written in data cycle j, and the last JET row
+        // two cycles before pready, so the rows are counted back from there.
+        uint64_t last = before(edge, kWriteReady);
         int bank = (data & DCT_TABLE_CLEAR_BANK_B) ? 1 : 0;
         int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
         for (int base : bases) {
+          int rows = base == kSramCalA || base == kSramCalB ? 8 : jet_rows_per_position_;
           for (int position = 0; position < 32; ++position) {
             if (!sram_valid(base + position)) continue;
-            mon_row_written(base + position, -1, edge);
-            for (int row = 0; row < kSramDepth; ++row) mon_row_written(base + position, row, edge);
+            mon_row_written(base + position, -1, mon_.data_cycle_before(last, jet_rows_per_position_ - 1));
+            for (int row = 0; row < kSramDepth; ++row) {
+              uint64_t written = row < rows ? mon_.data_cycle_before(last, jet_rows_per_position_ - 1 - row) : last;
+              mon_row_written(base + position, row, written);
+            }
           }
         }
       }

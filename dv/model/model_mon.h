@@ -96,12 +96,16 @@ class MonModel {
   void make_optional(int counter, uint64_t cycle);
   void add_exposure(const MonExposure& exposure) { exposures_.push_back(exposure); }
   void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
+  // a write in cycle W also ends an exposure the model closed later, at pready
+  void end_exposure_written(int sram, int row, uint64_t written);
   bool exposed(int sram, int row) const;
   void sram_written(int sram);
   void contend(int sram, int row);
   const std::vector<MonExposure>& exposures() const { return exposures_; }
   void phase8(uint64_t cycle);
   const std::vector<uint64_t>& phase8_starts() const { return phase8_; }
+  // data cycle that lies count data cycles before the latest one at or before last
+  uint64_t data_cycle_before(uint64_t last, int count) const;
   // A phase 8 of an SRAM position that went to a write-back or an APB read
   // instead of the scrubber, placed somewhere in [early, late]
   void disturb(int table, int position, uint64_t early, uint64_t late);
@@ -130,6 +134,7 @@ class MonModel {
   // scrub reads of one position issued in [first, last]
   MonRange scrub_reads(int table, int position, uint64_t first, uint64_t last) const;
   uint64_t phase8_count(uint64_t first, uint64_t last) const;
+  bool in_phase8(uint64_t cycle) const;
   static int status_of(int counter);
 
   struct Cut {
