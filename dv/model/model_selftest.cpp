@@ -1209,6 +1209,48 @@ void test_repair_and_scrub() {
   check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_UE, "scrub: RESULT UE after resolution");
 }
 
+// A scrub read between a row's write by a bank clear and the clear's pready
+// must not find the upset that the write removed
+void test_monitor_clear_timing() {
+  Bench bench(8);
+  bench.run(20);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(300);
+  int shadow = 1 - bench.model.active_bank();
+  int jet_rows = bench.model.table_rows(1) / 2;
+
+  // phase 8 in s, so data cycle j of the clear is s + 1 + j + j / 8
+  uint64_t previous = bench.model.mon_phase8_starts().back();
+  while (bench.model.mon_phase8_starts().back() == previous) bench.run(1);
+  uint64_t s = bench.model.mon_phase8_starts().back();
+  auto data_cycle = [&](int j) { return s + 1 + static_cast<uint64_t>(j + j / 8); };
+  uint64_t ready = data_cycle(jet_rows - 1) + 2;
+
+  // uncorrectable CAL row 6 and JET row 10 of the shadow, three cycles after s
+  int cal_sram, cal_row, jet_sram, jet_row;
+  bench.model.table_location(0, shadow, 8 * 6 + 4, cal_sram, cal_row);
+  bench.model.table_location(1, shadow, 10, jet_sram, jet_row);
+  check(cal_row == 6 && jet_row == 10, "clear timing: CAL SRAM row 6 and JET SRAM row 10");
+  bench.run(static_cast<int>(s + 3 - bench.cycle));
+  for (int bit : {0, 100}) {
+    bench.model.flip(cal_sram, cal_row, bit);
+    bench.model.flip(jet_sram, jet_row, bit);
+  }
+
+  // CAL row 6 is written in s + 7, before the phase 8 in s + 9, and JET row 10 after it
+  bench.run(static_cast<int>(ready + 1 - bench.cycle));
+  bench.model.apb_access(s - 2);
+  uint32_t clear = DCT_TABLE_CLEAR_BANK | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0);
+  check(!bench.write(DCT_REG_TABLE_CLEAR, clear).slverr, "clear timing: bank clear accepted");
+  bench.run(9 * 20);
+  MonRange cal = bench.model.mon_counter(kMonMemUe + mon_mem_index(0, shadow, kMonKindScrub));
+  MonRange jet = bench.model.mon_counter(kMonMemUe + mon_mem_index(1, shadow, kMonKindScrub));
+  check(cal.low == 0 && cal.high == 0,
+        "clear timing: CAL scrub MEM_UE is 0, got " + std::to_string(cal.low) + " to " + std::to_string(cal.high));
+  check(jet.low == 0 && jet.high == 1,
+        "clear timing: JET scrub MEM_UE is 0 to 1, got " + std::to_string(jet.low) + " to " + std::to_string(jet.high));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1233,6 +1275,7 @@ int main(int argc, char** argv) {
   test_meetings();
   test_lock();
   test_repair_and_scrub();
+  test_monitor_clear_timing();
   std::printf("model self-test: %d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
