@@ -162,11 +162,15 @@ void Bench::step() {
            hex(apb_write_ ? apb_data_ : apb_seen_.rdata).substr(8) + " access " +
            std::to_string(cycle_ - apb_seen_.cycles + 1) + (apb_seen_.slverr ? " SLVERR" : ""));
     if (compare_apb_ && compare_model_ && !expected.matches(apb_seen_.slverr, apb_seen_.rdata)) {
-      char text[200];
-      std::snprintf(text, sizeof text,
-                    "APB %s 0x%04x data 0x%08x: expected slverr %d rdata 0x%08x mask 0x%08x, seen slverr %d rdata 0x%08x",
-                    apb_write_ ? "write" : "read", apb_addr_, apb_data_, expected.slverr, expected.rdata,
-                    expected.rdata_mask, apb_seen_.slverr, apb_seen_.rdata);
+      char wanted[64];
+      if (expected.ranged)
+        std::snprintf(wanted, sizeof wanted, "rdata 0x%08x to 0x%08x", expected.rdata, expected.rdata_high);
+      else
+        std::snprintf(wanted, sizeof wanted, "rdata 0x%08x mask 0x%08x", expected.rdata, expected.rdata_mask);
+      char text[240];
+      std::snprintf(text, sizeof text, "APB %s 0x%04x data 0x%08x: expected slverr %d %s, seen slverr %d rdata 0x%08x",
+                    apb_write_ ? "write" : "read", apb_addr_, apb_data_, expected.slverr, wanted, apb_seen_.slverr,
+                    apb_seen_.rdata);
       error(text);
     }
     // five wait states at a word address in the spy window, one where it is not mapped or misaligned
