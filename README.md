@@ -212,7 +212,7 @@ process that the target waited for.
 | Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
 | 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
 | `make netlist-test` has not been run with the tau finder, and `make synth-lite` not since it was added | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list now includes dct_tau. |
-| `mon_memory_full` fails: a MON_MEM_UE counter reads one less than the model expects | The model ends the exposure of every row of a BANK clear at the clear's `pready`, while the specification writes row j in data cycle j, so a scrub read between the two counts a UE in the model only. The design follows the specification. The entry is listed in `dv/tests.list` as a known issue. |
+| The model applies table writes and clears at their `pready` | An upset injected between a write's SRAM cycle and its `pready` would be erased in the model and kept in the design, and a BANK clear zeroes CAL rows 8 to 63 of the model, which the design does not write and never reads. The tests place no upset in those cycles. |
 | `top_stress_wide_s4` fails its own check that the run reached every kind of stimulus | Every frame and response matches the model, but with the 12-word walk this seed's adaptive stimulus made only two commits in 300 rounds. The entry is listed in `dv/tests.list` as a known issue. |
 | The model follows the design's APB response in two windows | Around a lock (ROLLBACK and COMMIT while LOCKED rises) and in the cycle after a failed commit unlocks the shadow, the model takes SLVERR or OKAY from the design. The specification now gives both cycles (Lock, and Commit), and no directed test writes the shadow at the unlock boundary yet. |
 | Mutants m36 and m37 are waived, and m33 is proved equivalent on an elaboration check | m36 keeps two unread flag columns and m37 changes the reset value of a tag that is read only with its valid, so neither can be seen at the ports, and eqy on the flattened dct_tau did not finish. m33 fell on a parameter check that the draw script should have skipped; the script is fixed and m39 was drawn for the monitor with it. |
