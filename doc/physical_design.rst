@@ -223,15 +223,18 @@ These targets run part of the flow:
 Results
 ~~~~~~~
 
-14 of the 33 layout units pass, 18 have not been laid out and one did not
+19 of the 38 layout units pass, 18 have not been laid out and one did not
 finish. No unit has failed its check. The figures come from ``make
 pnr-<unit>`` and ``make pnr-check``. The cells are counted after synthesis by
 ``make pnr-synth-<unit>``. Time and memory are those of the layout after
-synthesis, on two threads of a shared machine, with two to four units at a
-time in the last round, so they vary with the load. dct_cfg was laid out with
-``SPY_EN=1``, as the full build instantiates it, before its last RTL changes
-(explicit enables on four strobe flops, the CANCEL check and the CAL bank flop
-of dct_cfg_swap).
+synthesis, on two threads of a shared machine with two to four units at a
+time, so they vary with the load. dct_cfg was laid out with ``SPY_EN=1``, as
+the full build instantiates it, before its last RTL changes (the tau
+parameters, named widths and state enables, and earlier the CANCEL check and
+the CAL bank flop of dct_cfg_swap). ``dct_jet_calib``, ``dct_jet_seed``,
+``dct_jet_pileup`` and ``dct_sum_cordic_met`` were run from the RTL of the
+first release, which their modules still have, and the two tau units from
+commit 2e46728.
 
 .. list-table::
    :header-rows: 1
@@ -392,15 +395,15 @@ of dct_cfg_swap).
      - pass
    * - ``dct_tau_store_first``
      - 9,815
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished
+     - +342.6
+     - +743.7
+     - +92.7
+     - +50.0
+     - 0
+     - 0
+     - 38 min
+     - 3.3
+     - pass
    * - ``dct_tau_store_last``
      - 9,815
      -
@@ -436,15 +439,15 @@ of dct_cfg_swap).
      - not laid out
    * - ``dct_tau_glue``
      - 6,747
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished
+     - +997.6
+     - +1048.3
+     - +26.6
+     - +15.7
+     - 0
+     - 0
+     - 50 min
+     - 8.7
+     - pass
    * - ``dct_jet_strip_row``
      - 19,440
      -
@@ -510,7 +513,7 @@ of dct_cfg_swap).
      -
      -
      -
-     - not laid out
+     - not finished, the kernel stopped the router for lack of memory in both runs, at 8.6 and 9.2 GB in the first iteration of detailed routing (30% and 40% done), while other jobs shared the machine
    * - ``dct_jet_calib``
      - 12,157
      - +706.0
@@ -535,15 +538,15 @@ of dct_cfg_swap).
      - not laid out
    * - ``dct_sum_cordic_met``
      - 26,131
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +1033.9
+     - +1533.6
+     - +23.1
+     - +18.4
+     - 0
+     - 0
+     - 1 h 44 min
+     - 6.5
+     - pass
    * - ``dct_sum_cordic_mht``
      - 30,174
      -
