@@ -154,7 +154,7 @@ gone. The test plan (Cover points) gives the details.
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
 | Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 151 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, saturated towers everywhere included, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_tau_saturated_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 151 top-level entries of `dv/tests.list` (49 full, 18 lite, 82 CORE 8 and 2 notau), 384,866 frames with 0 mismatched, on commit 01507fd with `make test JOBS=4`; 174 of the 176 entries passed, and the two that did not are in the known issues | `make test` |
+| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 151 top-level entries of `dv/tests.list` (49 full, 18 lite, 82 CORE 8 and 2 notau), 384,866 frames with 0 mismatched, on commit 6a08ea4 with `make test JOBS=7`; 175 of the 176 entries passed, and `top_stress_wide_s4`, which fails only its own stimulus check, is listed as a known issue | `make test` |
 | Tau finder against the specification | every tau of every frame as specified, at every footprint offset, edge, tie and isolation boundary | the 17 `top_tau_*` entries pass on the full, lite, CORE 8 and notau builds, each checking word 7 against its own reading of the specification besides the model, and the unit testbench compares 1,930 crossings (12,877 candidates) at CORE 16 and 1,961 (3,420) at CORE 8 with a whole-grid reference | `make test` (`top_tau_*`, `tau_core16`, `tau_core8`) |
 | Tau sums against NumPy | exact | C3, N, S, C, W and I of 9,570 seeds exact (2,562 and 501 strip ties, 3,865 isolated), word 7 equal to the NumPy top 4 | `make test` (`numpy_window`, `numpy_tau_core8`) |
 | Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,255 frames), with a lane losing alignment across every third swap, and 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
