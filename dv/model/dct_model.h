@@ -541,6 +541,7 @@ class DctModel {
   std::map<std::pair<int, int>, uint64_t> repaired_at_;
   std::map<std::pair<int, int>, uint64_t> awaiting_since_;
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
+  std::map<std::pair<int, int>, uint64_t> last_finds_;  // early cycle of the latest counted offer
   std::map<std::pair<int, int>, uint64_t> flip_cycles_;
   // content of a row before each upset or write-back of the last few cycles
   struct RowChange {

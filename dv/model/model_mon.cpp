@@ -540,7 +540,8 @@ void DctModel::mon_memory_read(int table, int bank, int kind, bool uncorrectable
 // With other rows waiting in the same register a later offer may be the one
 // taken instead, but a row is written back once per episode, and a correction
 // that is taken and then replaced or discarded counts as dropped too, so the
-// count is right and only its drops may come earlier than the model places them.
+// count is right and only its drops may come earlier than the model places
+// them. Each drop is therefore placed from the previous counted offer on.
 void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_t early, uint64_t late, bool optional) {
   Row data, fixed;
   codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
@@ -558,11 +559,14 @@ void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_
   int& finds = episodes_[{sram, row}];
   MonEvent dropped;
   dropped.counter = kMonWbDropped;
-  dropped.early = early;
+  dropped.early = finds > 0 ? std::min(early, last_finds_[{sram, row}]) : early;
   dropped.late = late;
   dropped.optional = optional || finds == 0;
   mon_.add(dropped);
-  if (!optional) ++finds;
+  if (!optional) {
+    ++finds;
+    last_finds_[{sram, row}] = early;
+  }
 }
 
 void DctModel::mon_flip(int sram, int row) {
