@@ -347,6 +347,9 @@ void DctModel::crossing_check(Crossing crossing) {
       if ((words[8] & 0xFFFF) != codec::crc16_words(words.data(), 8)) failed |= 1u << kMonLaneCrc;
       bool frame_bad = failed != 0;
 
+      // a loss on the last crossing of the orbit is undone by a relock at the BC0 that
+      // follows, with the orbit length of that next crossing, taken one cycle ago
+      bool orbit_end = crossing.bcn + 1 >= next_orbit_len_;
       bool lost = false;
       if (frame_bad) {
         if (spy_en_) spy_lane_events_.emplace_back(crossing.a_cycle + 2, DCT_SPY_CONFIG_TRIG_LANE_ERROR);
@@ -354,17 +357,15 @@ void DctModel::crossing_check(Crossing crossing) {
           lane = Lane{};
           mark_status_change();
           lost = true;
-          if (spy_en_) spy_lane_events_.emplace_back(crossing.a_cycle + 2, DCT_SPY_CONFIG_TRIG_LANE_LOST);
+          if (spy_en_ && !orbit_end)
+            spy_lane_events_.emplace_back(crossing.a_cycle + 2, DCT_SPY_CONFIG_TRIG_LANE_LOST);
         }
       } else {
         lane.bad_run = 0;
       }
       bad = frame_bad;
 
-      // a loss on the last crossing of the orbit is undone by a relock at the BC0 that
-      // follows, with the orbit length of that next crossing, taken one cycle ago
       uint64_t phase0 = crossing.a_cycle + kMonPhase0;
-      bool orbit_end = crossing.bcn + 1 >= next_orbit_len_;
       mon_lane_checks(l, phase0, failed, lost && !orbit_end);
       if (lost && orbit_end) pending_losses_.push_back({l, phase0, crossing.a_cycle + 2});
 

@@ -809,10 +809,19 @@ void DctModel::mon_cycle() {
     read = jet_issues_.erase(read);
   }
 
-  // a lane unaligned by the last crossing of the orbit counts its loss unless it relocked
+  // A lane unaligned by the last crossing of the orbit counts its loss unless
+  // it relocked, and only then is the loss a trigger event. The spy has taken
+  // this cycle's events already, so the trigger is given directly.
   while (!pending_losses_.empty() && pending_losses_.front().decide <= now_) {
     const PendingLoss& loss = pending_losses_.front();
-    if (!lanes_[loss.lane].aligned) mon_lane_checks(loss.lane, loss.phase0, 0, true);
+    if (!lanes_[loss.lane].aligned) {
+      mon_lane_checks(loss.lane, loss.phase0, 0, true);
+      if (spy_en_) {
+        for (SpyState& spy : spy_) {
+          if (spy.config & DCT_SPY_CONFIG_TRIG_LANE_LOST) spy_trigger(spy, loss.decide);
+        }
+      }
+    }
     pending_losses_.pop_front();
   }
 
