@@ -468,7 +468,7 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
       // The model ends the capture in R_L + 9, ahead of the access handed
       // over in that cycle. A STOP whose access cycle still reads ARMED 1
       // finds the capture running, so it is taken and changes nothing.
-      bool ending = !spy.armed && t <= spy.armed_shown;
+      bool ending = !spy.armed && t < spy.armed_shown;
       if (!spy.armed && !playback && !ending) return refused();
       if (spy.armed) {
         if (spy.current.active) {
