@@ -336,7 +336,17 @@ void DctModel::swap_banks(bool by_commit) {
     bank_.result = kResultRollback;
     bank_.rollback_pending = false;
   }
-  mon_result(bank_.result, before(now_, 2), now_ + 20);
+  if (by_commit && commit_uncertain_) {
+    // resolve_commit() may still undo the swap, so its OK count may be absent
+    MonEvent ok;
+    ok.counter = kMonResult + static_cast<int>(kResultOk);
+    ok.early = before(now_, 2);
+    ok.late = now_ + 20;
+    ok.optional = true;
+    mon_.add(ok);
+  } else {
+    mon_result(bank_.result, before(now_, 2), now_ + 20);
+  }
   config_changed_ = now_;
 }
 
