@@ -51,6 +51,22 @@ std::string hex32(uint32_t value) {
   return text;
 }
 
+// The shared parameter draw leaves the tau words at their reset values
+void draw_tau_params(std::mt19937_64& rng, dct::Params& params) {
+  params.tau_seed_thr = static_cast<uint32_t>(pick(rng, 0, 30));
+  params.tau_iso_floor = static_cast<uint32_t>(pick(rng, 0, 60));
+  params.tau_iso_ratio = static_cast<uint32_t>(pick(rng, 0, 255));
+}
+
+// The reset clear leaves the shadow bank all zero. It gets tables of its
+// own, so that a swap changes them and few rows hold all-zero data.
+void load_other_bank(Bench& bench) {
+  Config config = random_config(bench.rng(), bench.core());
+  config.params.epoch = static_cast<uint32_t>(bench.rng()() & 0xFF);
+  draw_tau_params(bench.rng(), config.params);
+  bench.load_shadow(config, 0);
+}
+
 class Stress {
  public:
   Stress(Bench& bench, bool wide)
@@ -86,7 +102,9 @@ class Stress {
   void spy();
   void monitor();
   void poll();
+  bool clear_row(int sram, int row);
   void clean_uncorrectable();
+  void clean_restorable();
   void mid_traffic_reset();
 
   Bench& bench_;
@@ -99,6 +117,12 @@ class Stress {
   bool walk_seen_ = false;
   int commit_shadow_ = 0;
   bool rollback_pending_ = false;
+  bool commit_retry_ = false;
+  bool capture_played_ = true;
+  int clean_commits_ = 0;
+  int failed_in_row_ = 0;
+  int far_commits_ = 0;
+  uint32_t last_result_ = DCT_RESULT_OK;
   uint64_t mask_ = 0;
   std::set<std::pair<int, int>> uncorrectable_;
   int commits_ = 0, swaps_ = 0, upsets_ = 0, resets_ = 0, plays_ = 0, captures_ = 0;
@@ -432,16 +456,31 @@ void Stress::table_read() {
 // A commit at a random future orbit, sometimes with a wrong checksum or a
 // target already past, left running while the rest goes on
 void Stress::commit() {
+  bool retry = commit_retry_;
+  commit_retry_ = false;
   if (commit_pending_ || rollback_pending_ || config_frozen()) return;
+  // The wide run clears the rows of a UE result before the next commit, so
+  // that swaps still come between the commits of an uncorrectable shadow.
+  if (wide_ && last_result_ == DCT_RESULT_UE && !uncorrectable_.empty()) {
+    clean_uncorrectable();
+    last_result_ = DCT_RESULT_OK;
+    commit_retry_ = !retry;
+    return;
+  }
   int shadow = bench_.shadow_bank();
   dct::Params params = random_params(rng_);
-  for (int w = 0; w < 9; ++w) {
+  draw_tau_params(rng_, params);
+  for (int w = 0; w < static_cast<int>(DCT_PARAM_WORDS); ++w) {
     if (w == 0 || rng_() % 3 == 0) bench_.write(static_cast<uint16_t>(DCT_REG_PARAM(shadow) + 4 * w), params.word(w));
   }
   dct::DctModel& model = bench_.model();
   bool committable = model.shadow_free() && !model.spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL) &&
                      !model.spy_source_open(DCT_SPY_CONFIG_TRIG_MEM_UE);
-  if (wide_ && committable && model.uncorrectable_rows(shadow, false) == 0 && rng_() % 3 == 0) {
+  // After two failed commits in a row the next one is meant to swap, with the
+  // right checksum and a target far enough ahead.
+  bool to_swap = failed_in_row_ >= 2;
+  // every third commit of the wide run tries an uncorrectable shadow
+  if (wide_ && committable && model.uncorrectable_rows(shadow, false) == 0 && clean_commits_ >= 2 && !to_swap) {
     // three bits across the single bit of a slot hit two symbols and that bit
     int table = pick(rng_, 0, 1);
     int row = pick(rng_, 0, model.table_rows(table) - 1);
@@ -465,14 +504,26 @@ void Stress::commit() {
   // with the same UE result: the shadow is free, so W is C, C is away from
   // the u = X + 4 of every scrub read, and no queued write-back may restore
   // the row before the walk reads it.
-  if (ue && (!wide_ || !committable || model.uncorrectable_rows(shadow, true) > 0)) return;
-  bool wrong = rng_() % 8 == 0;
+  // A row that a write-back might still restore stays uncorrectable for good
+  // when its correction was dropped, and it would hold back every later
+  // commit of this shadow. The wide run clears such rows and tries again in
+  // the next round.
+  if (ue && wide_ && model.uncorrectable_rows(shadow, true) > 0) {
+    clean_restorable();
+    commit_retry_ = !retry;
+    return;
+  }
+  if (ue && (!wide_ || !committable)) return;
+  bool wrong = rng_() % 8 == 0 && !to_swap;
   if (wrong) crc ^= 1u << pick(rng_, 0, 31);
   uint32_t orbit = bench_.read(DCT_REG_ORBIT);
   // At CORE 8 the walk takes about 18 crossings, about one orbit, so a target
-  // one or two orbits ahead may arm or end in PAST by the check cycle.
+  // one or two orbits ahead may arm or end in PAST by the check cycle. After
+  // three commits with other targets the next one takes such a target.
   int choice = pick(rng_, 0, 9);
   int ahead = choice == 0 ? 0 : choice <= 4 ? pick(rng_, 1, 2) : pick(rng_, 3, 12);
+  if (far_commits_ >= 3) ahead = pick(rng_, 1, 2);
+  if (to_swap) ahead = pick(rng_, 3, 12);
   bench_.write(DCT_REG_COMMIT_CRC, crc);
   bench_.write(DCT_REG_COMMIT_ORBIT, (orbit + static_cast<uint32_t>(ahead)) & 0xFFFFFF);
   ApbSeen seen;
@@ -481,7 +532,10 @@ void Stress::commit() {
     uint64_t access = bench_.model_base() + bench_.model().last_phase8() + 7;
     while (access < bench_.cycle() + 2) access += 9;
     seen = bench_.apb_at(access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
-    if (!seen.slverr) ++ue_commits_;
+    if (!seen.slverr) {
+      ++ue_commits_;
+      clean_commits_ = 0;
+    }
   } else {
     seen = bench_.apb(DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
   }
@@ -492,7 +546,10 @@ void Stress::commit() {
   walk_seen_ = false;
   commit_shadow_ = shadow;
   ++commits_;
-  if (ahead == 1 || ahead == 2) ++near_targets_;
+  bool near = ahead == 1 || ahead == 2;
+  if (near) ++near_targets_;
+  far_commits_ = near ? 0 : far_commits_ + 1;
+  if (!ue) ++clean_commits_;
 }
 
 void Stress::rollback() {
@@ -531,7 +588,10 @@ void Stress::spy() {
     log_.add("spy window read while busy");
     return;
   }
-  switch (rng_() % 4) {
+  int choice = static_cast<int>(rng_() % 4);
+  // a capture is played back once before the next ARM
+  if (choice == 0 && !capture_played_) choice = 1;
+  switch (choice) {
     case 0: {
       uint32_t config = DCT_SPY_CONFIG_POST_COUNT(pick(rng_, 0, 63));
       if (rng_() % 2) config |= DCT_SPY_CONFIG_TRIG_LANE_ERROR;
@@ -548,6 +608,7 @@ void Stress::spy() {
       bench_.write(DCT_REG_SPY_CTRL, DCT_SPY_CTRL_ARM);
       log_.add("spy ARM, SPY_CONFIG " + hex32(config));
       ++captures_;
+      capture_played_ = false;
       break;
     }
     case 1: {
@@ -556,6 +617,7 @@ void Stress::spy() {
       uint32_t position = bench_.read(DCT_REG_SPY_POSITION);
       int filled = static_cast<int>(DCT_SPY_POSITION_FILLED(position));
       int oldest = static_cast<int>(DCT_SPY_POSITION_OLDEST(position));
+      capture_played_ = true;
       if (filled == 0) break;
       int offset = pick(rng_, 0, filled - 1);
       int length = pick(rng_, 1, std::min(12, filled - offset));
@@ -623,9 +685,27 @@ void Stress::poll() {
   if (commit_pending_ && bench_.model().commit_uncertain()) bench_.model().resolve_commit(swapped);
   uint32_t result = DCT_CFG_STATUS_RESULT(status);
   if (commit_pending_ && result == DCT_RESULT_OK) ++swaps_;
-  if (commit_pending_) ++results_[result & 7u];
+  if (commit_pending_) {
+    ++results_[result & 7u];
+    last_result_ = result;
+    failed_in_row_ = result == DCT_RESULT_OK ? 0 : failed_in_row_ + 1;
+  }
   log_.add(std::string(commit_pending_ ? "commit" : "rollback") + " ended with RESULT " + std::to_string(result));
   commit_pending_ = rollback_pending_ = false;
+}
+
+// One SRAM row cleared through TABLE_CLEAR, false on SLVERR
+bool Stress::clear_row(int sram, int row) {
+  int table = sram < dct::kSramJetA ? 0 : 1;
+  int bank = (sram % 64) >= 32 ? 1 : 0;
+  int table_row = table ? (sram % 32) * core_ * 4 + row : row * bench_.model().cal_positions() + sram % 32;
+  uint32_t value = DCT_TABLE_CLEAR_ROW | (table ? DCT_TABLE_CLEAR_JET : 0) | (bank ? DCT_TABLE_CLEAR_BANK_B : 0) |
+                   static_cast<uint32_t>(table_row);
+  ApbSeen seen = bench_.apb(DCT_REG_TABLE_CLEAR, true, value);
+  log_.add("TABLE_CLEAR " + hex32(value) + (seen.slverr ? " SLVERR" : ""));
+  if (seen.slverr) return false;
+  bench_.run(static_cast<uint64_t>(pick(rng_, 4, 20)));
+  return true;
 }
 
 // Uncorrectable rows that have reached the shadow bank are cleared, so that
@@ -634,21 +714,32 @@ void Stress::clean_uncorrectable() {
   if (commit_pending_ || rollback_pending_ || config_frozen() || uncorrectable_.empty()) return;
   int shadow = bench_.shadow_bank();
   for (auto it = uncorrectable_.begin(); it != uncorrectable_.end();) {
-    int sram = it->first, row = it->second;
-    int table = sram < dct::kSramJetA ? 0 : 1;
-    int bank = (sram % 64) >= 32 ? 1 : 0;
+    int bank = (it->first % 64) >= 32 ? 1 : 0;
     if (bank != shadow) {
       ++it;
       continue;
     }
-    int table_row = table ? (sram % 32) * core_ * 4 + row : row * bench_.model().cal_positions() + sram % 32;
-    uint32_t value = DCT_TABLE_CLEAR_ROW | (table ? DCT_TABLE_CLEAR_JET : 0) | (bank ? DCT_TABLE_CLEAR_BANK_B : 0) |
-                     static_cast<uint32_t>(table_row);
-    ApbSeen seen = bench_.apb(DCT_REG_TABLE_CLEAR, true, value);
-    log_.add("TABLE_CLEAR " + hex32(value) + (seen.slverr ? " SLVERR" : ""));
-    if (seen.slverr) return;
-    bench_.run(static_cast<uint64_t>(pick(rng_, 4, 20)));
+    if (!clear_row(it->first, it->second)) return;
     it = uncorrectable_.erase(it);
+  }
+}
+
+// Uncorrectable shadow rows that still wait for a write-back
+void Stress::clean_restorable() {
+  if (commit_pending_ || rollback_pending_ || config_frozen()) return;
+  dct::DctModel& model = bench_.model();
+  int shadow = bench_.shadow_bank();
+  for (const auto& [sram, row] : model.rows_awaiting_repair()) {
+    int bank = (sram % 64) >= 32 ? 1 : 0;
+    dct::Row data, fixed;
+    if (bank != shadow ||
+        dct::codec::decode(model.physical_row(sram, row), data, fixed) != dct::codec::Status::kUncorrectable)
+      continue;
+    // The testbench takes a row that turns into its clean codeword for a
+    // write-back, so a row whose clean content is all zero is left alone.
+    if (model.clean_codeword(sram, row) == dct::Row{}) continue;
+    if (!clear_row(sram, row)) return;
+    uncorrectable_.erase({sram, row});
   }
 }
 
@@ -674,7 +765,9 @@ void Stress::mid_traffic_reset() {
   bench_.wait_lock();
   Config config = random_config(rng_, core_);
   config.params.epoch = static_cast<uint32_t>(rng_() & 0xFF);
+  draw_tau_params(rng_, config.params);
   configure(bench_, config);
+  load_other_bank(bench_);
   log_.add("configured again after the reset");
   ++resets_;
 }
@@ -691,7 +784,9 @@ void Stress::run(int rounds, int resets) {
     // a walk gets an upset in about every third round it spans
     if (commit_pending_ && bench_.model().commit_walking() && rng_() % 3 == 0) upset();
     int action = pick(rng_, 0, 99);
-    if (action < 16) {
+    if (commit_retry_) {
+      commit();
+    } else if (action < 16) {
       lane_errors();
     } else if (action < 18) {
       lane_slip();
@@ -770,7 +865,9 @@ void stress(Bench& bench, bool wide) {
   bring_up(bench, kOrbit, [&rng](int lane) { return lane == 0 ? 0 : pick(rng, 0, 4); });
   Config config = random_config(rng, core);
   config.params.epoch = 0x01;
+  draw_tau_params(rng, config.params);
   configure(bench, config);
+  load_other_bank(bench);
   Stress stress(bench, wide);
   stress.run(crossings(bench, 400), 2);
 }
