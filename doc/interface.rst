@@ -285,8 +285,9 @@ lanes by masking them or by setting ``FORCE_LOCK``. ``FORCE_LOCK`` stays
 pending until it has been used by one event, also across a resync, and reads
 1 meanwhile.
 
-At lock, the read point of the BC0 crossing is ``R = first header cycle + w +
-4``, and each lane of the window is aligned at tap ``R - (its header cycle)``,
+Let H be the cycle in which the first BC0 header of the collection was at the
+input ports. At lock, the read point of the BC0 crossing is ``R = H + w + 4``,
+and each lane of the window is aligned at tap ``R - (its header cycle)``,
 which is 0 to 4. Lanes outside the window stay unaligned. The phase counter
 is brought into step by holding it in phase 8. While the block is locked, a
 phase 8 is held until the next cycle is ``A_n + 2`` for some crossing n (the
@@ -298,6 +299,22 @@ lanes unchanged, adds none, and phases 0 to 7 run on through crossings 0 and
 phase 8, so no operation is cut short. The first crossing processed after lock is the one
 with BCN 2 (``FIRST_BCN``), and every crossing after it is processed and
 output. Crossings 0 and 1 of the lock orbit produce no output frame.
+
+The lock is decided in cycle ``H + 11``, and LINK_STATUS.LOCKED reads 1 from
+cycle ``H + 12``. With k the lock crossing, whose read point ``R_k`` is R, that is cycle
+``A_k - w``, or ``P0_k - 2 - w``. A read of LINK_STATUS with access cycle t
+returns LOCKED and SEEKING as they are in cycle t, and COMMIT and ROLLBACK
+see LOCKED in the same way. LOCKED then stays 1 until a resync (see
+`Resync`_), even when lanes lose their alignment.
+
+For example, when the first BC0 header arrives in cycle 1000 and the other
+lanes' headers by cycle 1004, w is 0 and R is 1004. The lock is decided in
+cycle 1011, LOCKED reads 1 from cycle 1012 (``A_k``), and ``P0_k`` is cycle
+1014. A ROLLBACK with access cycle 1011 returns SLVERR because the block is
+unlocked, and one with access cycle 1012 can be accepted and then swaps at
+the BC0 crossing of orbit ``ORBIT_PRESET + 1``. A lock under FORCE_LOCK whose
+fullest window starts at offset 2 has the same H, R = 1006 and ``P0_k`` =
+1016, and LOCKED again rises in cycle 1012.
 
 Relock and loss of alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,7 +373,8 @@ Resync
 
 Writing ``LINK_CTRL.RESYNC`` unaligns every lane, stops the BCN and orbit
 counters and unlocks the block. The resync takes effect in cycle ``a + 1`` of
-a write with access cycle ``a``. Crossings whose phase 0 is at or before
+a write with access cycle ``a``, and LINK_STATUS.LOCKED reads 0 from cycle
+``a + 2``. Crossings whose phase 0 is at or before
 ``a + 1`` finish and are output, and no later crossing is. The BCN and ORBIT
 registers keep the values of the last processed crossing. A commit or
 rollback whose swap crossing s is still output (``P0_s <= a + 1``) swaps as
@@ -365,10 +383,13 @@ For example, a RESYNC with access cycle ``P0_s - 1`` lets crossing s run on
 the new bank, and one with access cycle ``P0_s - 2`` cuts s and fails the
 commit. The aligner then locks again as after reset.
 
-A RESYNC write with access cycle ``a`` also discards a BC0 event that would
-lock the block in cycle ``a + 1``. If that event used a pending
-``FORCE_LOCK``, the ``FORCE_LOCK`` is used up with it and reads 0, so
-software that needs it sets it again after the resync.
+A RESYNC write with access cycle ``a`` also discards every BC0 event whose
+first header H is in cycles ``a - 10`` to ``a``, which would lock the block in
+cycle ``a + 1`` or later, and a BC0 header in cycle ``a + 1`` opens no
+collection. Of these events only the one with ``H = a - 10`` has used a
+pending ``FORCE_LOCK``. That ``FORCE_LOCK`` is used up with it and reads 0,
+so software that needs it sets it again after the resync. The other events
+leave ``FORCE_LOCK`` pending.
 
 Calibration
 -----------
@@ -854,7 +875,7 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - LINK_STATUS
      - RO
      - 0
-     - [0] LOCKED, [1] SEEKING
+     - [0] LOCKED (see `Lock`_), [1] SEEKING
    * - 0x018
      - LANE_MASK_LO
      - RW
@@ -1292,9 +1313,9 @@ and is masked and flagged like any other. CANCEL fails a pending commit or
 rollback with CANCELLED, and a resync with RESYNC. A CANCEL with its access
 cycle at or before ``P0_s - 1`` stops the swap, and one in the phase 0 of the
 swap crossing ``P0_s`` is too late, returns SLVERR and leaves the swap and its
-result as they are. A failed commit unlocks the
-shadow and leaves the banks as they were. `Walk timing`_ gives the cycle of
-each of these results.
+result as they are. A failed commit leaves the banks as they were and unlocks
+the shadow in the first cycle of its new RESULT. `Walk timing`_ gives the
+cycle of each of these results.
 
 After a swap the new active bank counts as configured, DIRTY is cleared, RESULT
 is OK and the old bank drains for 9 crossings.
@@ -1393,6 +1414,24 @@ read of the shadow in ``u = pready - 1``. With u from C to W, or from
 ``W + 1`` to ``I_L + 5`` the row is remembered and the commit fails with UE
 at Q, like a row found by the walk. A row found before C or after the
 decision phase 8 does not touch the commit.
+
+The shadow is locked while BUSY or ROLLBACK_PENDING is 1, that is from C (or
+from ``a + 1`` of a ROLLBACK write) up to the cycle before the first cycle of
+the new RESULT in the table. A table write, PARAM write or TABLE_CLEAR to the
+shadow with access cycle a is refused as locked exactly when BUSY or
+ROLLBACK_PENDING, as a read of CFG_STATUS with access cycle a would return
+it, is 1. After a failure, such a write with a in the cycle in which the
+failure is decided returns SLVERR, and one with a in the next cycle is
+accepted unless another rule refuses it. A rollback that a CANCEL or a resync
+fails unlocks the shadow in the same way.
+
+For example, take an armed commit and a scrub read of the shadow, issued in
+the phase 8 cycle X, that finds an uncorrectable row. The commit fails in
+``u = X + 4``. PARAM writes to the shadow with access cycles ``X + 4`` and
+``X + 5`` return SLVERR and OKAY, each in ``a + 1``, and a read of CFG_STATUS
+with access cycle ``X + 5`` shows RESULT UE and BUSY 0. In the same way,
+after a MISMATCH found in Q, a shadow write with access cycle Q is refused
+and one with access cycle ``Q + 1`` is accepted.
 
 A commit that fails before G starts no walk. From G on, the walk reads all N
 rows whatever happens to its commit. A ROLLBACK write with access cycle from
