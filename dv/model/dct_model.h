@@ -511,6 +511,10 @@ class DctModel {
   uint32_t commit_accept_orbit_ = 0;
   bool commit_uncertain_ = false;
   bool commit_doomed_ = false;
+  // first cycle of the RESULT of the last failed commit or rollback, known
+  // within [unlock_early_, unlock_late_], which ends the shadow lock
+  uint64_t unlock_early_ = 0;
+  uint64_t unlock_late_ = 0;
   // a UE result shown somewhere from ue_early_ to ue_late_
   bool ue_window_ = false;
   uint64_t ue_early_ = 0;

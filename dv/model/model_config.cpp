@@ -18,6 +18,8 @@ constexpr uint32_t kResultCancelled = DCT_RESULT_CANCELLED;
 constexpr uint32_t kResultRollback = DCT_RESULT_ROLLBACK;
 constexpr int kDrainCrossings = 9;
 constexpr uint64_t kMemDecodeCycles = 6;  // a read's event cycle E is I + 6
+// The model decides a lock in H + 8, and LOCKED reads 1 from H + 12
+constexpr uint64_t kLockedAfterDecision = 4;
 constexpr int kParamWords = DCT_PARAM_WORDS;
 // The PARAM block goes into the CRC one word a cycle from I_L + 6, so Q is I_L + 18
 constexpr uint64_t kCheckAfterLast = 6 + kParamWords;
@@ -350,8 +352,12 @@ void DctModel::swap_banks(bool by_commit) {
   config_changed_ = now_;
 }
 
+// A result without a cycle comes from an APB write or from resolve_commit(),
+// so every later shadow write finds the shadow unlocked.
 void DctModel::commit_finish(uint32_t result, uint64_t late, uint64_t early) {
   mon_result(result, early == UINT64_MAX ? pending_since_ : early, late == UINT64_MAX ? now_ + 20 : late);
+  unlock_early_ = early == UINT64_MAX ? now_ : early;
+  unlock_late_ = late == UINT64_MAX ? now_ : late;
   if (early == UINT64_MAX && (result == kResultMismatch || result == kResultUe || result == kResultPast) &&
       spy_source_open(DCT_SPY_CONFIG_TRIG_COMMIT_FAIL))
     note_problem("a commit failed in a cycle the model does not know, with the commit-fail trigger enabled");
@@ -846,21 +852,11 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
         // A swap at P0_b is seen by a ROLLBACK with access cycle P0_b as
         // still pending, although the model has made it already.
         bool swapping = bank_.swapped_since_reset && transfer_access_ <= bank_.swap_phase0;
+        // LOCKED as a read with the same access cycle returns it
+        bool locked = locked_ && transfer_access_ >= lock_cycle_ + kLockedAfterDecision;
         if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || swapping ||
-            port_held)
+            port_held || !locked)
           return error_response();
-        // LOCKED rises a few cycles after the lock decision that the model
-        // takes, in a cycle the specification does not give, so the design
-        // decides a ROLLBACK close to it.
-        bool lock_open = (locked_ && edge <= lock_cycle_ + 4) || (!locked_ && collecting_ && now_ >= collect_start_ + 6);
-        if (lock_open && seen_slverr >= 0) {
-          ApbResult followed = seen_slverr ? error_response() : ok;
-          followed.slverr_known = false;
-          if (seen_slverr) return followed;
-          ok = followed;
-        } else if (!locked_) {
-          return error_response();
-        }
         bank_.rollback_pending = true;
         pending_since_ = edge;
         config_changed_ = edge;
@@ -898,16 +894,18 @@ bool DctModel::drain_refuses(uint64_t access) const {
   return drain_end_ != 0 && access + static_cast<uint64_t>(walk_shift()) <= drain_end_;
 }
 
-// Shadow-side access rule shared by table, parameter and clear writes. Right
-// after a commit has failed the model cannot tell whether the design still
-// counted the shadow as locked, so it follows the response the harness saw.
+// Shadow-side access rule shared by table, parameter and clear writes. The
+// shadow is locked in the access cycle a while a commit or rollback is
+// pending and up to the cycle before the first cycle of a failure's RESULT.
+// The model follows the response the harness saw only where it does not know
+// that cycle, which is when the scrubber may have failed the commit.
 ApbResult DctModel::shadow_write_check(int bank, int seen_slverr) const {
   ApbResult result;
   result.rdata_mask = 0;
   bool draining = drain_refuses(transfer_access_);
-  bool refused = bank == bank_.active || draining || shadow_locked();
-  bool open = bank != bank_.active && !shadow_locked() && !draining && config_changed_ != drain_end_ &&
-              recent(config_changed_, phase_slack_);
+  bool locked = shadow_locked() || transfer_access_ < unlock_early_;
+  bool refused = bank == bank_.active || draining || locked;
+  bool open = bank != bank_.active && !draining && !locked && transfer_access_ < unlock_late_;
   // a commit doomed by the scrub bound may still lock the shadow in the design
   if (commit_uncertain_ || commit_doomed_) open = true;
   if (open) {

@@ -81,6 +81,8 @@ void DctModel::reset() {
   commit_accept_orbit_ = 0;
   commit_uncertain_ = false;
   commit_doomed_ = false;
+  unlock_early_ = 0;
+  unlock_late_ = 0;
   ue_window_ = false;
   config_changed_ = 0;
 

@@ -1046,7 +1046,24 @@ void test_walk_example(int core, bool nine_words) {
     return bench.status();
   };
   uint32_t before = status_at(q);
+
+  // A failure decided in Q unlocks the shadow in Q + 1. A write with access Q
+  // is refused also when its pready comes after the failure, as a table
+  // write's can.
+  bool fails = nine_words || core == 16;
+  bench.model.apb_access(q);
+  ApbResult in_q = bench.write(DCT_REG_PARAM_B + DCT_PAR_HT_THR, 0x77);
+  check(in_q.slverr && in_q.slverr_known, tag + "PARAM write with access Q refused");
+  bench.run(4);
+  bench.model.apb_access(q);
+  ApbResult late = bench.write(DCT_WIN_CAL_B, 0x1234);
+  check(late.slverr && late.slverr_known, tag + "table write with access Q and a later pready refused");
+
   uint32_t after = status_at(q + 1);
+  bench.model.apb_access(q + 1);
+  ApbResult next = bench.write(DCT_REG_PARAM_B + DCT_PAR_HT_THR, 0x77);
+  check(next.slverr == !fails && next.slverr_known,
+        tag + (fails ? "PARAM write with access Q + 1 accepted after the failure" : "armed shadow still locked in Q + 1"));
   check((before & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) == DCT_CFG_STATUS_BUSY &&
             DCT_CFG_STATUS_RESULT(before) == DCT_RESULT_NONE,
         tag + "walking in Q, CFG_STATUS " + hex(before));
@@ -1129,6 +1146,61 @@ void test_meetings() {
     check(swap == p0_b + (offset < 0 ? 0 : 9 * bench.orbit_len), what);
     bench.run(9 * 12);
   }
+}
+
+// LOCKED rises in H + 12, where H is the cycle of the first BC0 header of the
+// collection that locks, whatever window the lock takes. A ROLLBACK with
+// access H + 11 finds the block unlocked and one with access H + 12 is
+// accepted and swaps at the BC0 crossing of orbit ORBIT_PRESET + 1.
+void test_lock_rise(bool forced) {
+  std::string tag = forced ? "lock rise with FORCE_LOCK: " : "lock rise: ";
+  Bench bench(8);
+  bench.model.set_phase0_offset(3);
+  // the fullest window starts at offset 2 when lane 0 comes first
+  for (int l = 0; l < bench.model.lanes(); ++l) bench.skew[l] = forced ? (l == 0 ? 0 : 2 + l % 5) : 0;
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.write(DCT_REG_ORBIT_PRESET, 0x40);
+  if (forced) bench.write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_FORCE_LOCK);
+  bench.run(200);
+  check(bench.model.locked(), tag + "locked");
+  int shadow = 1 - bench.model.active_bank();
+  bench.write(DCT_REG_PARAM(shadow) + DCT_PAR_EPOCH, 0x44);
+  bench.commit(shadow_crc(bench.model, shadow), 2);
+  for (int i = 0; i < 9 * 200 && bench.model.active_bank() != shadow; ++i) bench.run(1);
+  check(bench.model.active_bank() == shadow, tag + "first swap");
+  bench.run(9 * 12);
+
+  bench.write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_RESYNC | (forced ? DCT_LINK_CTRL_FORCE_LOCK : 0));
+  bench.run(2);
+  check(!bench.model.locked(), tag + "unlocked by the resync");
+  // the model decides the lock in H + 8, so it shows after the step of that cycle
+  for (int i = 0; i < 9 * 100 && !bench.model.locked(); ++i) bench.run(1);
+  uint64_t h = bench.cycle - 9;
+  check(bench.model.locked() && (h - bench.start) % (9 * bench.orbit_len) == 0,
+        tag + "relocked on a BC0 header of lane 0 in H = " + std::to_string(h));
+  check(((bench.model.lane_aligned() & 1u) != 0) == !forced, tag + "lane 0 inside the window unless forced");
+
+  auto rollback_at = [&](uint64_t access) {
+    bench.run(static_cast<int>(access + 2 - bench.cycle));
+    bench.model.apb_access(access);
+    return bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK);
+  };
+  ApbResult early = rollback_at(h + 10);
+  ApbResult before = rollback_at(h + 11);
+  check(early.slverr && early.slverr_known && before.slverr && before.slverr_known,
+        tag + "ROLLBACK with access H + 10 and H + 11 refused");
+  ApbResult taken = rollback_at(h + 12);
+  check(!taken.slverr && taken.slverr_known, tag + "ROLLBACK with access H + 12 accepted");
+  check(bench.status() & DCT_CFG_STATUS_ROLLBACK_PENDING, tag + "ROLLBACK_PENDING");
+
+  // P0_k is H + 14 + w, and the model swaps one cycle after P0_s
+  uint64_t window = forced ? 2 : 0;
+  for (int i = 0; i < 9 * 200 && bench.model.active_bank() == shadow; ++i) bench.run(1);
+  uint64_t swap = bench.cycle - 2;
+  check(swap == h + 14 + window + 9 * bench.orbit_len,
+        tag + "swap at the BC0 crossing of orbit ORBIT_PRESET + 1, P0 " + std::to_string(swap));
+  check(bench.orbit() == 0x41, tag + "orbit ORBIT_PRESET + 1");
 }
 
 void test_lock() {
@@ -1232,6 +1304,8 @@ int main(int argc, char** argv) {
   test_walk_example(16, true);
   test_meetings();
   test_lock();
+  test_lock_rise(false);
+  test_lock_rise(true);
   test_repair_and_scrub();
   std::printf("model self-test: %d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
