@@ -566,7 +566,8 @@ void DctModel::mon_memory_read(int table, int bank, int kind, bool uncorrectable
 // With other rows waiting in the same register a later offer may be the one
 // taken instead, but a row is written back once per episode, and a correction
 // that is taken and then replaced or discarded counts as dropped too, so the
-// count is right and only its drops may come earlier than the model places them.
+// count is right and only its drops may come earlier than the model places
+// them. Each drop is therefore placed from the previous counted offer on.
 void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_t early, uint64_t late, bool optional) {
   Row data, fixed;
   codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
@@ -584,11 +585,14 @@ void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_
   int& finds = episodes_[{sram, row}];
   MonEvent dropped;
   dropped.counter = kMonWbDropped;
-  dropped.early = early;
+  dropped.early = finds > 0 ? std::min(early, last_finds_[{sram, row}]) : early;
   dropped.late = late;
   dropped.optional = optional || finds == 0;
   mon_.add(dropped);
-  if (!optional) ++finds;
+  if (!optional) {
+    ++finds;
+    last_finds_[{sram, row}] = early;
+  }
 }
 
 void DctModel::mon_flip(int sram, int row) {
@@ -832,10 +836,19 @@ void DctModel::mon_cycle() {
     read = jet_issues_.erase(read);
   }
 
-  // a lane unaligned by the last crossing of the orbit counts its loss unless it relocked
+  // A lane unaligned by the last crossing of the orbit counts its loss unless
+  // it relocked, and only then is the loss a trigger event. The spy has taken
+  // this cycle's events already, so the trigger is given directly.
   while (!pending_losses_.empty() && pending_losses_.front().decide <= now_) {
     const PendingLoss& loss = pending_losses_.front();
-    if (!lanes_[loss.lane].aligned) mon_lane_checks(loss.lane, loss.phase0, 0, true);
+    if (!lanes_[loss.lane].aligned) {
+      mon_lane_checks(loss.lane, loss.phase0, 0, true);
+      if (spy_en_) {
+        for (SpyState& spy : spy_) {
+          if (spy.config & DCT_SPY_CONFIG_TRIG_LANE_LOST) spy_trigger(spy, loss.decide);
+        }
+      }
+    }
     pending_losses_.pop_front();
   }
 
