@@ -16,8 +16,8 @@ Every interface carries packed structs from ``dct_pkg``. Names follow
 ``source_destination_meaning``, with ``all`` as destination for a broadcast.
 Arrays are sized from ``CORE`` by the unit's own parameters: ``GRID = CORE +
 8``, ``LANES = GRID*GRID/16``, ``TPC = GRID*GRID/8`` towers per phase, ``POS =
-GRID*GRID/32`` CAL positions, ``EG_SLOTS = CORE*CORE/4`` and ``JET_SLOTS =
-CORE*CORE/16``.
+GRID*GRID/32`` CAL positions, ``EG_SLOTS = TAU_SLOTS = CORE*CORE/4`` and
+``JET_SLOTS = CORE*CORE/16``.
 
 .. list-table::
    :header-rows: 1
@@ -50,7 +50,7 @@ CORE*CORE/16``.
    * - ``cal_all_row``
      - ``dct_tower_t [TPC]``
      - eight consecutive cycles per crossing, row group k = 0..7 in cycle
-       ``P0 + CAL_LATENCY + k``
+       ``P0 + CAL_ROW_DELAY + k``
    * - ``cal_all_row_valid``, ``cal_all_row_index``
      - ``logic``, ``logic [2:0]``
      - with ``cal_all_row``
@@ -60,7 +60,12 @@ CORE*CORE/16``.
        final with row group 7
    * - ``egm_srt_cands``
      - ``dct_eg_cand_t [EG_SLOTS]``
-     - held from ``egm_srt_valid`` (one cycle) until the next one
+     - held from ``egm_srt_valid`` (one cycle) until the next one, with
+       ``egm_srt_xing``
+   * - ``tau_srt_cands``
+     - ``dct_tau_cand_t [TAU_SLOTS]``
+     - held from ``tau_srt_valid`` (one cycle, with ``egm_srt_valid``) until
+       the next one, with ``tau_srt_xing``
    * - ``jet_mem_rd``
      - ``dct_tbl_rd_t [2]``
      - only in phases 0 to 7, one read per position per phase
@@ -71,8 +76,8 @@ CORE*CORE/16``.
      - ``dct_jet_t [JET_SLOTS]``
      - held from ``jet_all_valid`` until the next one, with ``jet_all_xing``
        (``mem_ue`` includes the JET reads)
-   * - ``srt_out_jets``, ``srt_out_cands``
-     - ``dct_jet_t [12]``, ``dct_eg_cand_t [12]``
+   * - ``srt_out_jets``, ``srt_out_cands``, ``srt_out_taus``
+     - ``dct_jet_t [12]``, ``dct_eg_cand_t [12]``, ``dct_tau_cand_t [4]``
      - held from ``srt_out_valid``, with ``srt_out_xing``
    * - ``sum_out_sums``
      - ``dct_sums_t``
@@ -150,8 +155,11 @@ CORE*CORE/16``.
 Latency budget
 --------------
 
-The figures are the designed cycle counts at CORE 16 (CORE 8 in brackets
-where it differs).
+The figures are the designed cycle counts at CORE 16, with CORE 8 in brackets
+where it differs. They come from the schedule functions of ``dct_pkg``
+(``window_done``, ``jet_done``, ``srt_done`` and ``sum_done``), and the bound
+checkers assert the distances between the units' strobes in every top-level
+test of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -160,14 +168,14 @@ where it differs).
      - Cycle after P0
    * - CAL read issued, row group k
      - k
-   * - calibrated row group k (``CAL_LATENCY`` 6)
+   * - calibrated row group k (``CAL_ROW_DELAY`` 6)
      - 6 + k
    * - e/gamma and tau candidates complete
      - 20 (22)
-   * - e/gamma top 12 and tau top 4 complete, then held for the jets
-     - 30 (31)
    * - JET table reads, slot k of each position in phase k
      - 27 to 34 (27 and 28)
+   * - e/gamma top 12 and tau top 4 complete, then held for the jets
+     - 30 (31)
    * - calibrated jets
      - 41 (35)
    * - top 12 lists
@@ -196,11 +204,13 @@ schedule, so its candidates are complete in the same cycle, P0 + 20 (22), and
 no dct_egm, it keeps the same cycles. The two finders share three modules.
 ``dct_step_sequence`` runs eight steps, one a cycle, from the cycle after row
 group 2 (group 4 at CORE 8), takes the crossing's bank tag at the first step
-and holds the sideband from row group 7. The first step group is defined once,
-in ``dct_window_pkg``. ``dct_row_store`` is one eta slice of a row store, and
-``dct_seed_test`` is the local maximum test with its reach as a parameter
-(3 x 3 on ECAL for e/gamma, 3 x 5 on the tower total for taus). The checker of
-dct_tau asserts the step schedule and the distance to the strobe.
+and holds the sideband from row group 7. It takes the first step group from
+``first_step_group`` in ``dct_window_pkg``, and ``window_done`` in ``dct_pkg``,
+which sets the strobe cycle, keeps the same values in ``window_start_group``.
+``dct_row_store`` is one eta slice of a row store (dct_tau uses two, dct_egm
+four), and ``dct_seed_test`` is the local maximum test with its reach as a
+parameter (3 x 3 on ECAL for e/gamma, 3 x 5 on the tower total for taus). The
+checker of dct_tau asserts the step schedule and the distance to the strobe.
 
 A step evaluates ``CORE/8`` core rows. For step s the store presents the
 ``CORE/8 + 6`` grid rows of the 7 x 7 windows, from three rows below the
@@ -239,8 +249,8 @@ The ratio test ``I * 128 <= C * TAU_ISO_RATIO`` is evaluated as
 ``W * 128 <= C * (128 + TAU_ISO_RATIO)``, which is the same inequality with
 ``I = W - C`` moved across. Its one multiply (15 by 9 bits) then starts from
 registered C and W and does not wait for the subtraction, and the floor test
-subtracts beside it. Synthesized for layout at CORE 8, the multiply with its
-compare takes 1.03 ns from flop to flop at the slow corner before placement.
+subtracts beside it. The stage is in ``dct_tau_cand`` and is timed with the
+rest of dct_tau by ``make synth`` (Physical design, Synthesis).
 
 The store keeps the tower total of grid rows 1 to GRID-2, the rows that a
 7 x 7 window around a core tower can reach. Only the core columns keep a flag,
@@ -253,8 +263,8 @@ end. With 11 entries row 20 would take the entry of row 9 one cycle earlier,
 before step 4 reads it. A store of all 24 rows modulo 12, like the e/gamma
 store, fails too, because row 23 takes the entry of row 11 before step 5. At
 CORE 8 the last three steps read after the next crossing's first groups have
-arrived, so every one of the 14 rows keeps its own entry. The unit test runs
-crossings with towers only in the top four core rows followed by crossings
+arrived, so every one of the 14 rows keeps its own entry. The unit test
+(``tau_core16``) runs crossings with towers only in the top four core rows followed by crossings
 with towers only in rows 1 to 5, which fail with either of the smaller stores.
 
 Sorter
@@ -272,10 +282,11 @@ entries beat it (a thermometer code, since the chunk is sorted), and entry i
 moves down by that count. The chunk entries move the same way, which gives
 each output rank exactly one source. At CORE 8 the chunks are two slots.
 
-The tau list is built the same way by a second instance of the chunk merge
-(``dct_srt_list``) with a list length of 4. It reads the tau slots that
-dct_tau holds, has its own done strobe and hold registers, and is built
-whenever ``TAU_EN`` is set, so the lite build without e/gamma keeps it.
+The chunk merge is ``dct_srt_list``. The e/gamma list is one instance, and
+the tau list is a second one with a list length of 4. The tau list reads the
+tau slots that dct_tau holds, has its own done strobe and hold registers, and
+is built whenever ``TAU_EN`` is set, so the lite build without e/gamma keeps
+it.
 
 Both lists are complete 10 cycles after their strobe (9 at CORE 8) and the
 jet list 26 cycles after it (18 at CORE 8), the same for every crossing, so
@@ -288,8 +299,10 @@ itself.
 Link timing
 -----------
 
-dct_lnk_timing counts the words of the crossing in the alignment register, so
-word k of crossing n is there in cycle ``R_n + k + 1``. The BCN of the next
+dct_lnk_timing counts the words of the crossing in the alignment register.
+With ``R_n`` and ``A_n = R_n + 8`` the cycles of words 0 and 8 of crossing n
+at the alignment point (interface specification, Latency), word k of crossing
+n is in the alignment register in cycle ``R_n + k + 1``. The BCN of the next
 crossing is taken when word 8 is there, and the phase counter leaves phase 8
 in the same cycle, which puts phase 0 at ``A_n + 2``.
 
@@ -303,8 +316,8 @@ transfer can then know exactly which lane words count. The phase counter is
 not delayed and runs from cycle ``D + 1``, and the lock realigns it anyway.
 
 The next BCN wraps on a copy of ORBIT_LEN that is loaded when word 5
-(``ORBIT_LEN_WORD``) is in the alignment register, cycle ``R_n - 3`` for
-crossing n. The spy registers its BCN comparison in that same cycle from the
+(``ORBIT_LEN_WORD``) of the crossing before is in the alignment register,
+cycle ``R_n - 3`` for crossing n. The spy registers its BCN comparison in that same cycle from the
 same register, so a write reaches either both the crossing and its playback
 decision or neither. Loading the copy at word 8 instead would let a write in
 the three cycles before the decision change the crossing but not the
@@ -329,11 +342,11 @@ The CAL read request reaches dct_mem straight from flops. dct_cal forms
 ``en`` and ``row`` a cycle ahead from the phase, ``lnk_cal_xing.valid`` and
 ``lnk_cal_issue``, and its ``bank`` is ``cfg_cal_bank`` without any gate.
 The bank cannot change within phases 0 to 7, so this is the crossing's tag.
-Before, the phase counter in dct_lnk drove the read enable in dct_cal, the
-busy inputs of the maintenance engine, the engine's write enable and the
-write-back register of every CAL slice in one cycle, across three units, and
-the bank pointer did the same through a gate in dct_cfg and a select in
-dct_cal. The checker of dct_cal asserts in every cycle that the registered
+We register the request because the phase counter in dct_lnk would otherwise
+drive the read enable in dct_cal, the busy inputs of the maintenance engine,
+the engine's write enable and the write-back register of every CAL slice in
+one cycle, across three units, and the bank pointer would do the same through
+a gate in dct_cfg and a select in dct_cal. The checker of dct_cal asserts in every cycle that the registered
 request equals the one the live phase gives.
 
 An uncorrectable shadow row that the scrubber finds while the checksum walk
@@ -370,6 +383,7 @@ in the third, and a write of SPY_DATA_HI reads the row, merges the word and
 writes the row back in the fourth cycle. The rings have no write mask, hence the
 read-modify-write. The window is refused while the spy is busy, so it never
 meets a capture, playback or output write on an SRAM port.
+
 Monitor
 -------
 
@@ -389,6 +403,7 @@ read mux has two levels, 16 words per group and then 8 groups, each behind a
 flop, so a request is answered two cycles after it arrives and returns the
 counters of its own cycle. The width parameters ``COUNT_W`` and
 ``LANE_COUNT_W`` only change in the unit testbench (``dv/unit/mon``), which
-runs a 8-bit and a 4-bit instance side by side to reach saturation and
-increments larger than the counter.
+runs an instance with 8-bit counters and 3-bit lane fields beside one with
+4-bit counters and 2-bit lane fields, to reach saturation and increments
+larger than the counter.
 
