@@ -3,11 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. Each finding below came with a
-concrete failing case. A second review of the revised plan added the five
-rows before the last. The last row did not come from a review. It was found
-in the design while the walk timing rules of the interface specification were
-written, and the protocol model reproduced it afterwards. The "Covered by"
-column names the test or run that shows the case.
+concrete failing case. The first eleven rows are from that review, and the
+five after them from a second review of the revised plan. The last row comes
+from the design, where it showed up while the walk timing of the interface
+specification was worked out, and the protocol model finds it too. The
+"Covered by" column names the entries of ``dv/tests.list`` or the make
+targets that show the case.
 
 .. list-table::
    :header-rows: 1
@@ -45,9 +46,9 @@ column names the test or run that shows the case.
      - high
      - The lanes lock and the timing starts only after both banks are cleared.
        CONFIGURED stays clear until the first commit.
-     - ``top_reset_traffic`` (reset under traffic, every later frame has
-       CONFIGURED clear and no energy, an APB access in the first cycle
-       after reset)
+     - ``top_reset_traffic_core8`` and ``top_reset_traffic_lite`` (reset
+       under traffic, every later frame has CONFIGURED clear and no energy,
+       an APB access in the first cycle after reset)
    * - A scrub read of a shadow row is still decoding when an APB
        read-modify-write of the row writes it. The correction then restores
        the old row and the write is lost.
@@ -78,8 +79,8 @@ column names the test or run that shows the case.
      - Layout runs unit by unit at CORE 8 from one config and SDC, with
        dct_mem as its slices. make synth times the full design.
      - ``make synth`` and ``make pnr`` (figures in Physical design,
-       Synthesis and Layout). ``make pnr`` has not yet passed on every
-       layout unit.
+       Synthesis and Layout, which also lists the layout units that have not
+       passed)
    * - Software reading back the active JET table takes every phase 8, so no
        write-back or scrub runs and upsets pile up.
      - medium
@@ -174,9 +175,9 @@ of the block as built. The plan was fixed as each row states.
      - high
      - The seed test covers the whole 3 x 5 cluster footprint (eta +- 1,
        phi +- 2) with the e/gamma tie pattern.
-     - ``top_tau_split`` (two peaks two phi rows apart, with and without a
-       middle tower, give one tau, and equal-energy pairs at every offset of
-       the footprint)
+     - ``top_tau_split_core8`` and ``top_tau_split_full`` (two peaks two phi
+       rows apart, with and without a middle tower, give one tau, and
+       equal-energy pairs at every offset of the footprint)
    * - Started one cycle after dct_egm at CORE 16, tau steps 6 and 7 read rows
        13 to 17 of a 12-row store after groups 1 and 2 of the next crossing
        have overwritten them. C and I of core rows 12 to 15 then mix two
@@ -184,9 +185,10 @@ of the block as built. The plan was fixed as each row states.
      - medium
      - dct_tau runs its steps in the same cycles as dct_egm, and its row
        store is sized for the 7 x 7 window at that timing.
-     - ``top_tau_back_to_back`` (towers only in core rows 12 to 15 of one
-       crossing and rows 1 to 5 of the next, every frame compared with the
-       model) and the step schedule assertion of the dct_tau checker
+     - ``top_tau_back_to_back_full`` and ``top_tau_back_to_back_core8``
+       (towers only in core rows 12 to 15 of one crossing and rows 1 to 5 of
+       the next, every frame compared with the model), ``tau_core16`` and the
+       step schedule assertion of the dct_tau checker
    * - With ``EGM_EN=0`` the row-store modules shared with dct_egm are
        missing from the lite file list. A tau list held in the e/gamma delay
        of dct_srt is never loaded, because ``egm_srt_valid`` is tied low, so
@@ -207,6 +209,9 @@ of the block as built. The plan was fixed as each row states.
      - The tau words are mapped and walked in every build, and the interface
        specification gives the 12-word walk timing. CAPS bit 2 (TAU) tells
        software whether the build has the tau finder.
-     - ``top_commit_tau`` on the full, lite and notau builds (tau parameters
-       changed, checksum over 12 words, a 9-word checksum refused with
-       MISMATCH), ``top_rollback_tau`` and the walk timing tests
+     - ``top_commit_tau_full``, ``top_commit_tau_lite`` and
+       ``top_commit_tau_notau`` (tau parameters changed, checksum over 12
+       words, a 9-word checksum refused with MISMATCH),
+       ``top_rollback_tau_full`` and ``top_rollback_tau_core8``, and the walk
+       timing of ``top_contend_check_decision``,
+       ``top_contend_walk_recommit`` and ``top_spy_capture_commit``
