@@ -3,9 +3,8 @@ Table access protocol model
 
 The table SRAMs are shared by the datapath, the APB port, the scrubber, the
 write-back register and the commit walk, and every one of them reads or writes
-on a fixed phase of the crossing. We checked that schedule with a Murphi model
-(``dv/model/table_access.m``) before the maintenance logic of ``dct_mem`` was
-written. It is not part of CI.
+on a fixed phase of the crossing. We check that schedule with a Murphi model
+(``dv/model/table_access.m``), which ``make model`` runs outside CI.
 
 The model is one ``dct_mem`` slice, cycle by cycle over the 9 phases of a
 crossing, together with the parts of ``dct_cfg`` that decide which bank the
@@ -117,8 +116,8 @@ comparison with the last written row that the specification describes.
 Reset may come in any cycle, also during the clear after an earlier reset.
 It empties every register, decoder and transfer, makes one bank active
 and the tag of every crossing, and holds the phase counter in phase 8 until
-the clear is done. The SRAMs keep their rows and upsets until the clear writes them, and a
-stuck cell stays. An APB transfer may start in any cycle of the clear and is
+the clear is done. The SRAMs keep their rows and upsets until the clear
+writes them, and a stuck cell stays. An APB transfer may start in any cycle of the clear and is
 served from the cycle the clear is done, as the specification states. The
 model has no lock, so it also takes COMMIT and CANCEL during the clear,
 which the design refuses until the lanes are locked. That adds behaviour
@@ -226,10 +225,10 @@ and compiling the checker (about 10 s).
 The runs were made two at a time on a machine shared with other jobs, at a
 load of 12 to 15 on 8 threads. The CPU time is the figure to compare with the
 five-minute limit. All four together take about 13 minutes of CPU time. The
-``jet`` run is the closest to the limit, 27 s under it. The walk that runs on
-after its commit has ended added about 10% to the states of the runs with
-reset and about 20% to the two-upset runs. With decision 10 taken out the
-``cal`` run stops at its counterexample after 50 s.
+``jet`` run is the closest to the limit, 27 s under it. Letting the walk of an
+ended commit run on (decision 3) adds about 10% to the states of the runs
+with reset and about 20% to the two-upset runs. With decision 10 taken out
+the ``cal`` run stops at its counterexample after 50 s.
 
 The bound of 4 phase 8 cycles for an APB transfer is tight. With a bound of 3
 the ``cal`` run finds an APB read of the active bank that waits for a
@@ -238,23 +237,24 @@ turn (39 steps).
 
 The bound of 3 crossings for a correctable row is tight as well. With a
 bound of 2 the ``cal_two_upsets`` run fails with a stuck cell in row 0 and
-a soft upset in row 1 of the active bank (39 steps). With one upset the ``cal`` run passes with a bound of 2, so it is
-the second correctable row that costs the extra crossing. It passes with a
-bound of 1 too.
+a soft upset in row 1 of the active bank (39 steps). With one upset the
+``cal`` run passes with a bound of 2, so it is the second correctable row that
+costs the extra crossing. It passes with a bound of 1 too.
 
-The two bounds were found tight before the model let the walk of an ended
-commit run on, and have not been checked again since.
+Both bounds were shown tight on the model without the walk of an ended commit
+running on (decision 3). They have not been checked on the runs of this page.
 
 What the model leaves out
 -------------------------
 
-The first version of the model (two upsets per run, data values 0 to 2,
-commit targets up to two BC0s ahead, free datapath row order) ran past five
-minutes and was cut down. A later version with both slice kinds in one run
-took 682 s of CPU time, so the runs were split by slice kind. Two-upset
-runs were then cut down step by step. Each of the runs below was stopped,
-with no error found up to that point, once it had passed five minutes of
-CPU time or its queue showed that it would:
+Every run must finish within five minutes of CPU time, and larger
+configurations, run on copies of the model, do not. A model with two upsets
+per run, data values 0 to 2, commit targets up to two BC0s ahead and a free
+datapath row order ran past five minutes, and one with both slice kinds in a
+single run took 682 s of CPU time, so each run has one slice kind. The two-upset
+configurations below were stopped, with no error found up to that point, once
+they had passed five minutes of CPU time or their queue showed that they
+would:
 
 - any two upsets, at 657 s and 22.6 million states;
 - a stuck cell at any time and one more upset, at 310 s and 11.5 million
@@ -293,11 +293,11 @@ CANCEL at the end of the walk, which the model already contains.
 Decisions
 ---------
 
-Rules 1 to 9 were not fixed before the model was written, and the first three
-are needed for the properties to hold. Rule 10 came later. It was found in the
-design while the walk timing rules of the interface specification were
-written, and the model was given it afterwards. Each rule is what the model
-checks.
+Rules 1 to 9 are points that the plan left open and the model had to decide,
+and the properties fail without the first three. Rule 10 comes from the
+design, where it showed up while the walk timing of the interface
+specification was worked out. The model checks each rule as it is stated
+here.
 
 1. A shadow-side access checks the pointer and the drain in the cycle it
    issues, not when the APB transfer starts. An APB read that was accepted for
@@ -314,10 +314,9 @@ checks.
    nothing counts those reads. The walk of a new COMMIT is granted after it.
 4. The walk holds the table request port from its first read until it has
    issued its last, so an APB table transfer that arrives during the walk
-   waits for it, in phase 8 too. The first version of the model gave the
-   transfer the slot before the walk instead. The single model passed with
-   that order, and the present runs pass with the order of the interface
-   specification.
+   waits for it, in phase 8 too. A single-run form of the model that gave
+   the transfer the slot before the walk passed as well, but the runs of
+   this page check only the order of the interface specification.
 5. The write of a read-modify-write uses the first phase 0 to 7 slot after the
    decoded row is available, at the earliest 4 cycles after its read.
 6. Corrections found by the maintenance decoder (read-modify-write, walk, APB
@@ -342,14 +341,13 @@ checks.
 Counterexamples and tests
 -------------------------
 
-The first three counterexamples below were found by the model before the
-matching decision was added, and found again by a copy of the single model
-with that decision taken out. The last one came the other way round. The
-design already refused the ROLLBACK (decision 10) when the ``cal`` run of the
-present model, with the decision taken out, reproduced the hang.
-The step count includes the start
-state, the clock steps and the stimulus events. The runs with reset and two upsets found no
-counterexample, so they added no test.
+The model found the first three counterexamples below while their decisions
+were open, and a copy of the single-run model with the matching decision
+taken out finds each of them again. The last one is the hang of decision 10,
+which the ``cal`` run finds in a copy with that decision taken out. The step
+count includes the start state, the clock steps and the stimulus events. The
+runs with reset and with two upsets find no counterexample of their own and
+add no test.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +360,7 @@ counterexample, so they added no test.
        the BC0 crossing, and the read issues in that cycle on the SRAM that the
        CAL datapath reads. (Decision 1)
      - 24
-     - ``mem_read_across_swap``: arm a commit and start an APB read of a CAL
+     - ``mem_read_across_swap_core16`` and ``mem_protocol_core8``: arm a commit and start an APB read of a CAL
        row and a JET row of the bank that becomes active, once in the
        decision phase 8 and once in each of the 8 cycles before it. Repeat
        with ROLLBACK instead of the commit. Each read must return the written
@@ -372,7 +370,7 @@ counterexample, so they added no test.
        walk, which sees rows out of order and fails with MISMATCH although
        COMMIT_CRC is correct. (Decision 3)
      - 11
-     - ``mem_cancel_recommit``: with a correct COMMIT_CRC, write COMMIT,
+     - ``mem_cancel_recommit_core16`` and ``mem_protocol_core8``: with a correct COMMIT_CRC, write COMMIT,
        CANCEL and COMMIT back to back for every offset from 0 to 8 cycles
        between the first COMMIT and the CANCEL. The last commit must swap at
        its target with RESULT OK.
@@ -382,11 +380,11 @@ counterexample, so they added no test.
        write-back in phase 8 puts the old row back, and the APB write is lost.
        (Decision 2)
      - 22
-     - ``mem_writeback_after_rmw``: place a soft upset in a shadow row, wait
+     - ``mem_writeback_after_rmw_core16`` and ``mem_protocol_core8``: place a soft upset in a shadow row, wait
        until the next scrub of that row has been decoded, then write the row
        with a new value so that the write lands before the next phase 8. Read
-       the row back, commit and compare frames. Repeat with ROW_CLEAR and
-       TABLE_CLEAR with BANK instead of the write.
+       the row back, commit and compare frames. Repeat with TABLE_CLEAR of
+       the row and of the bank instead of the write.
    * - A first commit swaps, so the shadow is clean. After the drain a second
        COMMIT is written in phase 7 of the crossing before BCN 0, and its walk
        reads row 0 at once. CANCEL and ROLLBACK follow in the phase 8 after
@@ -405,10 +403,10 @@ Checks of the model
 To see that the model can find the faults it is meant to find, we planted
 faults in scratch copies of the model (not in ``dv/model``) and ran each copy.
 Every fault in the table below was found, and one more, described after the
-table, was not. The first six were run on the single model before it
-was split into runs and have not been run again since. The last two were run
-on the ``cal_two_upsets`` and ``cal`` runs of the present model, with the
-write-back bound still at 4 crossings.
+table, was not. The first six were run on the single-run model with both
+slice kinds, and not on the runs of this page. The last two were run on the
+``cal_two_upsets`` and ``cal`` runs with a write-back bound of 4 crossings
+instead of 3.
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +451,5 @@ The planted fault that was not found is a reset that leaves the write-back
 register full. It passes the ``cal`` run (6,131,620 states, no error),
 because the clear after reset writes every row and the discard rule then
 drops the pending correction before the first phase 8 after the clear. A
-design that
-does not reset that register is therefore safe only as long as the clear
-goes through the same discard logic as any other write.
+design that does not reset that register is therefore safe only as long as
+the clear goes through the same discard logic as any other write.
