@@ -264,8 +264,9 @@ before step 4 reads it. A store of all 24 rows modulo 12, like the e/gamma
 store, fails too, because row 23 takes the entry of row 11 before step 5. At
 CORE 8 the last three steps read after the next crossing's first groups have
 arrived, so every one of the 14 rows keeps its own entry. The unit test
-(``tau_core16``) runs crossings with towers only in the top four core rows followed by crossings
-with towers only in rows 1 to 5, which fail with either of the smaller stores.
+(``tau_core16``) runs crossings with towers only in the top four core rows
+followed by crossings with towers only in rows 1 to 5, which fail with either
+of the smaller stores.
 
 Sorter
 ------
