@@ -1259,7 +1259,7 @@ phase 8, in SRAM row r (3 to 7) of its CAL position, so the datapath read in
 ``pready`` C by the rules of `Walk timing`: the grant in ``C + 1``, the first
 read in the first cycle of phases 0 to 7 from ``C + 3``, one read in every
 such cycle for all 128 rows at CORE 8 (272 at CORE 16), and RESULT from
-``I_L + 16``. It reads CFG_STATUS with access cycles ``c - 1`` and ``c + 2``
+``I_L + 19``. It reads CFG_STATUS with access cycles ``c - 1`` and ``c + 2``
 (MISMATCH) and ``c - 3`` and c (PAST), the result must show exactly from c,
 and the trigger crossing is the one at the alignment point in c. The model
 times the same events on its own.
