@@ -875,6 +875,22 @@ walk read and D the cycle in which the post-reset clear is done.
      - ``top_rollback_before_lock`` (the cycle L in which LOCKED rises,
        measured in three relocks, access ``L - 1`` to ``L + 1``,
        ``P0_k - 1`` to ``P0_k + 1`` of the lock crossing k and in mid-orbit)
+   * - COMMIT or ROLLBACK and the rise of LOCKED
+     - both see LOCKED as a read in their access cycle would, so they are
+       refused up to ``H + 11`` and accepted from ``L = H + 12`` whatever
+       window the lock takes
+     - ``top_lock_rise_rollback``, ``top_lock_rise_commit`` (LINK_STATUS in
+       ``L - 1`` and L, a command in ``L - 1`` to ``L + 1`` and the bank of
+       the frames up to its BC0 crossing), ``top_lock_rise_rollback_forced``
+       (the same under FORCE_LOCK with the window at offset 2, where L is
+       ``P0_k - 4``)
+   * - COMMIT or ROLLBACK and the fall of LOCKED after a RESYNC
+     - LOCKED reads 0 from ``a + 2``, so a command in ``a + 3`` is refused,
+       and one accepted before the RESYNC fails with RESULT RESYNC from
+       ``a + 3`` and never swaps
+     - ``top_lock_fall_rollback``, ``top_lock_fall_commit`` (commands in
+       ``a - 4``, ``a - 3``, ``a + 3`` and ``a + 4``, the closest that one
+       APB master can place them)
    * - ROLLBACK while the walk of a failed commit runs
      - SLVERR from ``G + 1`` to ``I_L + 5``
      - ``top_rollback_walk``, ``top_rollback_walk_resync``
@@ -896,6 +912,18 @@ walk read and D the cycle in which the post-reset clear is done.
        accepted from ``P0_(s+9) + 1``, DIRTY only after an accepted one
      - ``top_write_drain_end`` (each kind with access ``P0_(s+9) - 1`` to
        ``P0_(s+9) + 1``, the word read before and after)
+   * - table, parameter and clear writes at the unlock after a failed commit
+       or rollback
+     - the shadow unlocks in the first cycle U of the new RESULT, so a write
+       with access up to ``U - 1`` returns SLVERR and changes nothing and one
+       from U is taken (U is ``Q + 1`` after MISMATCH, PAST or a UE of the
+       walk, ``a + 1`` after CANCEL, ``a + 3`` after RESYNC and the
+       ``pready`` of an APB read that finds an uncorrectable shadow row)
+     - ``top_unlock_check`` (an EPOCH write with access ``U - 2`` to
+       ``U + 2`` after each failure in Q and a table write in Q and U after
+       MISMATCH, each read back and committed again to see the epoch in the
+       frames), ``top_unlock_stop`` (writes in ``a - 3`` and in the first
+       access after the CANCEL, RESYNC or read, for commits and rollbacks)
    * - drain while the block is unlocked
      - every phase 0 is counted, so SHADOW_IN_USE reads 1 in ``P0_(s+9)``
        and 0 from the cycle after, and writes follow it
