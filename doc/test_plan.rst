@@ -917,13 +917,16 @@ walk read and D the cycle in which the post-reset clear is done.
      - the shadow unlocks in the first cycle U of the new RESULT, so a write
        with access up to ``U - 1`` returns SLVERR and changes nothing and one
        from U is taken (U is ``Q + 1`` after MISMATCH, PAST or a UE of the
-       walk, ``a + 1`` after CANCEL, ``a + 3`` after RESYNC and the
-       ``pready`` of an APB read that finds an uncorrectable shadow row)
+       walk, ``X + 5`` after a scrub read in X, ``a + 1`` after CANCEL,
+       ``a + 3`` after RESYNC and the ``pready`` of an APB read that finds
+       an uncorrectable shadow row)
      - ``top_unlock_check`` (an EPOCH write with access ``U - 2`` to
        ``U + 2`` after each failure in Q and a table write in Q and U after
        MISMATCH, each read back and committed again to see the epoch in the
-       frames), ``top_unlock_stop`` (writes in ``a - 3`` and in the first
-       access after the CANCEL, RESYNC or read, for commits and rollbacks)
+       frames), ``top_unlock_scrub`` (the same from ``U - 2`` to ``U + 2``
+       after a scrub read in X, ``U = X + 5``), ``top_unlock_stop`` (writes
+       in ``a - 3`` and in the first access after the CANCEL, RESYNC or read,
+       for commits and rollbacks)
    * - drain while the block is unlocked
      - every phase 0 is counted, so SHADOW_IN_USE reads 1 in ``P0_(s+9)``
        and 0 from the cycle after, and writes follow it

@@ -346,6 +346,80 @@ void test_unlock_stop(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+// A scrub read that fails an armed commit
+//
+// A scrub read issued in the phase 8 cycle X that finds an uncorrectable
+// shadow row fails an armed commit in u = X + 4, so the shadow unlocks in
+// U = X + 5. Each round places an EPOCH write from U - 2 to U + 2. Which row
+// a position scrubs in X follows from the order of the specification: with
+// no write-back and no APB read of a bank in use since reset, the j-th phase
+// 8 after the clear (the one from D + 9 is j = 0) scrubs row j / 2 of bank A
+// for even j and of bank B for odd j. A phase 8 held at the one lock after
+// reset lasts less than 9 cycles, so j is (X - D - 9) / 9. The row is
+// uncorrectable only at the edge of X, so nothing else reads it.
+void scrub_failure(Bench& bench, int offset, uint32_t epoch) {
+  auto& rng = bench.rng();
+  std::string what = "EPOCH write at " + at("U", offset) + " after a scrub UE";
+  wait_shadow_free(bench);
+  int shadow = bench.shadow_bank();
+  uint16_t address = epoch_address(shadow);
+  uint32_t probe_epoch = epoch ^ 0x80u;
+  bench.expect_write(address, epoch, false, what + ": shadow EPOCH");
+  uint64_t s = crossing_with_bcn(bench, calibrating(bench, bench.cycle()) + commit_lead(bench) + 100, 0);
+  bool ue = false;
+  bench.expect_write(DCT_REG_COMMIT_CRC, bench.model().walk_crc(shadow, ue), false, what + ": COMMIT_CRC");
+  bench.expect_write(DCT_REG_COMMIT_ORBIT, orbit_of(bench, s), false, what + ": COMMIT_ORBIT");
+  bench.expect_write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT, false, what + ": COMMIT");
+  bench.run_until([&] { return (bench.status() & DCT_CFG_STATUS_ARMED) != 0; }, 9 * commit_lead(bench),
+                  what + ": the commit to arm");
+  bench.model().walk_done();
+
+  // a phase 8 whose scrub reads the shadow, and the row that position 0 reads in it
+  const int rows = 8;
+  uint64_t clear = bench.clear_end();
+  uint64_t n = calibrating(bench, bench.cycle()) + 2;
+  uint64_t j = (phase0(bench, n) - 1 - clear - 9) / 9;
+  if (j % 2 != static_cast<uint64_t>(shadow)) j = (phase0(bench, ++n) - 1 - clear - 9) / 9;
+  uint64_t x = phase0(bench, n) - 1;
+  int row = static_cast<int>((j / 2) % rows) * bench.model().cal_positions();
+  int sram = 0, sram_row = 0;
+  bench.model().table_location(0, shadow, row, sram, sram_row);
+  int first = 9 * pick(rng, 0, 12) + pick(rng, 0, 7);
+  int second = 9 * pick(rng, 13, 27) + pick(rng, 0, 7);
+  bench.run_until([&] { return bench.cycle() >= x; }, 9 * 4, "the scrub read");
+  bench.flip(sram, sram_row, first);
+  bench.flip(sram, sram_row, second);
+  bench.step();
+  bench.flip(sram, sram_row, first);
+  bench.flip(sram, sram_row, second);
+
+  uint64_t unlock = x + 5;
+  uint64_t probe = shifted(unlock, offset);
+  bool refused = probe < unlock;
+  ApbSeen seen = bench.apb_at(probe, address, true, probe_epoch);
+  uint32_t status = bench.status();
+  uint32_t after = bench.read(address);
+  uint32_t wanted = refused ? epoch : probe_epoch;
+  bench.note(what + ": scrub of CAL row " + std::to_string(row) + " in X = " + at("P0_n", -1) + ", " +
+             (seen.slverr ? "SLVERR" : "OKAY") + ", EPOCH reads 0x" + hex(after).substr(14) + ", " +
+             status_text(status));
+  if (seen.slverr != refused) bench.error(what + (seen.slverr ? ": SLVERR" : ": OKAY"));
+  if (after != wanted) bench.error(what + ": EPOCH reads 0x" + hex(after).substr(8));
+  if ((status & (DCT_CFG_STATUS_BUSY | DCT_CFG_STATUS_ARMED)) || DCT_CFG_STATUS_RESULT(status) != DCT_RESULT_UE ||
+      (status & DCT_CFG_STATUS_ACTIVE) == static_cast<uint32_t>(shadow))
+    bench.error(what + ": " + status_text(status));
+  commit_shadow(bench, wanted, what);
+}
+
+void test_unlock_scrub(Bench& bench) {
+  traffic(bench);
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  configure(bench, random_config(bench.rng(), bench.core()), 1);
+  uint32_t epoch = 0x40;
+  for (int offset = -2; offset <= 2; ++offset) scrub_failure(bench, offset, ++epoch);
+  bench.run_crossings(crossings(bench, 10));
+}
+
 // The rise of LOCKED
 //
 // LOCKED reads 1 from L = H + 12, H being the cycle of the first BC0 header
@@ -554,6 +628,7 @@ void test_lock_fall_commit(Bench& bench) { lock_fall(bench, Command::kCommit); }
 
 TestRegistration unlock_check("top_unlock_check", test_unlock_check);
 TestRegistration unlock_stop("top_unlock_stop", test_unlock_stop);
+TestRegistration unlock_scrub("top_unlock_scrub", test_unlock_scrub);
 TestRegistration lock_rise_rollback("top_lock_rise_rollback", test_lock_rise_rollback);
 TestRegistration lock_rise_rollback_forced("top_lock_rise_rollback_forced", test_lock_rise_rollback_forced);
 TestRegistration lock_rise_commit("top_lock_rise_commit", test_lock_rise_commit);
