@@ -131,8 +131,8 @@ void traffic(Bench& bench) {
 // nothing, and one from U on is taken. Each round places one PARAM write
 // (EPOCH) from U - 2 to U + 2, reads the word back and commits the shadow
 // again, so that the frames after that swap carry the epoch of the write
-// only when it was taken. The table writes at Q and U have a pready later
-// than a + 1, which must not move the decision from the access cycle. A UE
+// only when it was taken. A table write at Q or U can complete well after
+// its access cycle, and it is still decided in that cycle. A UE
 // comes from two upsets in two symbols of a row that are there only at the
 // edge of its walk read, so no scrub read can find the row.
 enum class CheckFailure { kMismatch, kPast, kUe };
