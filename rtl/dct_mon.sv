@@ -37,21 +37,30 @@ module dct_mon
 );
 
   localparam int IncW = MON_EVENT_W;
-  localparam int Words = 1 << (UNIT_WINDOW_ADDR_W - 2);
+  localparam int WordW = UNIT_WINDOW_ADDR_W - APB_BYTE_W;
+  localparam int Words = 1 << WordW;
   localparam int GroupWords = 16;
+  localparam int GroupWordW = $clog2(GroupWords);
   localparam int ReadGroups = Words / GroupWords;
-  localparam int WordW = UNIT_WINDOW_ADDR_W - 2;
   localparam int GroupW = $clog2(ReadGroups);
+  localparam int ByteW = APB_DATA_W / APB_STRB_W;
   localparam int LaneFieldW = APB_DATA_W / 2;
 
+  // Register fields
+  localparam int ClearCountersBit = 0;
+  localparam int InfoFieldW = 8;
+  localparam int InfoCountLsb = 0;
+  localparam int InfoLaneCountLsb = 8;
+  localparam int InfoLanesLsb = 16;
+
   // Word indices in the window
-  localparam int WordStatus = int'(REG_MON_STATUS[UNIT_WINDOW_ADDR_W-1:2]);
-  localparam int WordEnable = int'(REG_MON_ENABLE[UNIT_WINDOW_ADDR_W-1:2]);
-  localparam int WordPending = int'(REG_MON_PENDING[UNIT_WINDOW_ADDR_W-1:2]);
-  localparam int WordClear = int'(REG_MON_CLEAR[UNIT_WINDOW_ADDR_W-1:2]);
-  localparam int WordInfo = int'(REG_MON_INFO[UNIT_WINDOW_ADDR_W-1:2]);
-  localparam int WordCounters = int'(REG_MON_LANE_KIND[UNIT_WINDOW_ADDR_W-1:2]);
-  localparam int WordLanes = int'(REG_MON_LANE[UNIT_WINDOW_ADDR_W-1:2]);
+  localparam int WordStatus = int'(REG_MON_STATUS[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
+  localparam int WordEnable = int'(REG_MON_ENABLE[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
+  localparam int WordPending = int'(REG_MON_PENDING[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
+  localparam int WordClear = int'(REG_MON_CLEAR[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
+  localparam int WordInfo = int'(REG_MON_INFO[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
+  localparam int WordCounters = int'(REG_MON_LANE_KIND[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
+  localparam int WordLanes = int'(REG_MON_LANE[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W]);
 
   if (COUNT_W < 1 || COUNT_W > APB_DATA_W || LANE_COUNT_W < 1 || LANE_COUNT_W > LaneFieldW)
   begin : g_width_error
@@ -100,13 +109,13 @@ module dct_mon
   logic [MON_STATUS_W-1:0] status_w1c;
   logic                    enable_write;
 
-  assign request_word  = cfg_mon_req.addr[UNIT_WINDOW_ADDR_W-1:2];
+  assign request_word  = cfg_mon_req.addr[UNIT_WINDOW_ADDR_W-1:APB_BYTE_W];
   assign request_read  = cfg_mon_req.valid && !cfg_mon_req.write;
   assign request_write = cfg_mon_req.valid && cfg_mon_req.write;
 
   always_comb begin
-    for (int byte_index = 0; byte_index < APB_DATA_W / 8; byte_index++) begin
-      write_mask[8*byte_index+:8] = {8{cfg_mon_req.strb[byte_index]}};
+    for (int byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin
+      write_mask[ByteW*byte_index+:ByteW] = {ByteW{cfg_mon_req.strb[byte_index]}};
     end
   end
 
@@ -123,7 +132,8 @@ module dct_mon
 
   assign request_error = cfg_mon_req.write ? !word_writable : !word_readable;
   assign write_ok = request_write && word_writable;
-  assign counters_clear = write_ok && (int'(request_word) == WordClear) && write_bits[0];
+  assign counters_clear = write_ok && (int'(request_word) == WordClear) &&
+      write_bits[ClearCountersBit];
   assign status_w1c = write_ok && (int'(request_word) == WordStatus) ? write_bits : '0;
   assign enable_write = write_ok && (int'(request_word) == WordEnable);
 
@@ -237,9 +247,9 @@ module dct_mon
     word_value[WordStatus] = APB_DATA_W'(status_q);
     word_value[WordEnable] = APB_DATA_W'(enable_q);
     word_value[WordPending] = APB_DATA_W'(pending);
-    word_value[WordInfo][7:0] = 8'(COUNT_W);
-    word_value[WordInfo][15:8] = 8'(LANE_COUNT_W);
-    word_value[WordInfo][23:16] = 8'(LANES);
+    word_value[WordInfo][InfoCountLsb+:InfoFieldW] = InfoFieldW'(COUNT_W);
+    word_value[WordInfo][InfoLaneCountLsb+:InfoFieldW] = InfoFieldW'(LANE_COUNT_W);
+    word_value[WordInfo][InfoLanesLsb+:InfoFieldW] = InfoFieldW'(LANES);
     for (int index = 0; index < MON_WIDE_COUNTERS; index++) begin
       word_value[WordCounters+index][COUNT_W-1:0] = wide_count[index];
     end
@@ -259,7 +269,7 @@ module dct_mon
   always_ff @(posedge clk) begin
     if (request_read) begin
       for (int group = 0; group < ReadGroups; group++) begin
-        group_value_q[group] <= word_value[group*GroupWords+int'(request_word[3:0])];
+        group_value_q[group] <= word_value[group*GroupWords+int'(request_word[GroupWordW-1:0])];
       end
     end
   end
@@ -296,6 +306,6 @@ module dct_mon
 
   // Offsets inside a word are always zero here, the register file refuses others
   logic unused_request;
-  assign unused_request = ^cfg_mon_req.addr[1:0];
+  assign unused_request = ^cfg_mon_req.addr[APB_BYTE_W-1:0];
 
 endmodule

@@ -35,6 +35,12 @@ module dct_mon_events
   localparam int GroupW = $clog2(GroupLanes + 1);
   localparam int MemCounters = MON_MEM_COUNTERS;
 
+  // Table and bank indices of the memory counts
+  localparam int TableCal = 0;
+  localparam int TableJet = 1;
+  localparam int BankA = 0;
+  localparam int BankB = 1;
+
   if ($clog2(LANES + 1) > INC_W) begin : g_lanes_error
     $error("dct_mon_events: the lane sums do not fit the increment width");
   end
@@ -72,7 +78,8 @@ module dct_mon_events
 
   always_comb begin
     for (int code = 1; code <= MON_RESULTS; code++) begin
-      result_s0[code-1] = cfg_all_event.result_valid && (cfg_all_event.result == 4'(code));
+      result_s0[code-1] = cfg_all_event.result_valid &&
+          (cfg_all_event.result == dct_result_e'(code));
     end
   end
 
@@ -163,10 +170,10 @@ module dct_mon_events
     status_s1 = '0;
     status_s1[MON_ST_LANE_ERROR] = stage_s1.lane_bad != '0;
     status_s1[MON_ST_ALIGN_LOST] = stage_s1.lane_lost != '0;
-    status_s1[MON_ST_CAL_UE_A] = stage_s1.mem.ue[0][0] != '0;
-    status_s1[MON_ST_CAL_UE_B] = stage_s1.mem.ue[0][1] != '0;
-    status_s1[MON_ST_JET_UE_A] = stage_s1.mem.ue[1][0] != '0;
-    status_s1[MON_ST_JET_UE_B] = stage_s1.mem.ue[1][1] != '0;
+    status_s1[MON_ST_CAL_UE_A] = stage_s1.mem.ue[TableCal][BankA] != '0;
+    status_s1[MON_ST_CAL_UE_B] = stage_s1.mem.ue[TableCal][BankB] != '0;
+    status_s1[MON_ST_JET_UE_A] = stage_s1.mem.ue[TableJet][BankA] != '0;
+    status_s1[MON_ST_JET_UE_B] = stage_s1.mem.ue[TableJet][BankB] != '0;
     status_s1[MON_ST_CORRECTED] = stage_s1.mem.corrected != '0;
     status_s1[MON_ST_WB_DROPPED] = stage_s1.mem.wb_dropped != '0;
     status_s1[MON_ST_COMMIT_DONE] = stage_s1.result[RESULT_OK-1];
