@@ -3,7 +3,9 @@
 module dct_spy_ctrl_chk
   import dct_pkg::*;
   import dct_spy_pkg::*;
-(
+#(
+    parameter int RECORD_PTR_W = 4
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        lnk_spy_locked,
@@ -14,7 +16,7 @@ module dct_spy_ctrl_chk
     input logic                        ctrl_ring_play_read,
     input logic                        record_push,
     input logic                        record_pop,
-    input logic      [            4:0] record_count_q,
+    input logic      [ RECORD_PTR_W:0] record_count_q,
     input logic      [SPY_COUNT_W-1:0] filled_q,
     input logic                        triggered_q,
     input logic      [SPY_ENTRY_W-1:0] remaining_q,
@@ -39,12 +41,15 @@ module dct_spy_ctrl_chk
 
   // Every record comes back exactly when its output frame starts, and the queue
   // holds at most the crossings of one output latency
+  localparam int RecordsMax = (SPY_OUTPUT_DELAY + WORDS_PER_XING - 1) / WORDS_PER_XING;
+
   a_record_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_push |-> ##(SPY_OUTPUT_DELAY - 1) record_pop);
 
   a_record_count :
-  assert property (@(posedge clk) disable iff (!rst_n) record_count_q <= 5'd9);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_count_q <= (RECORD_PTR_W + 1)'(RecordsMax));
 
   a_record_pop_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) record_pop |-> record_count_q != '0);
@@ -64,7 +69,9 @@ module dct_spy_ctrl_chk
 
 endmodule
 
-bind dct_spy_ctrl dct_spy_ctrl_chk u_dct_spy_ctrl_chk (
+bind dct_spy_ctrl dct_spy_ctrl_chk #(
+    .RECORD_PTR_W(RECORD_PTR_W)
+) u_dct_spy_ctrl_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .lnk_spy_locked           (lnk_spy_locked),
