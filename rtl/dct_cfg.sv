@@ -119,7 +119,6 @@ module dct_cfg
   } target_e;
 
   apb_state_e apb_state_q;
-  logic apb_ready_q;
   logic apb_error_q;
   logic [APB_DATA_W-1:0] apb_rdata_q;
   dct_tbl_req_t req_q;
@@ -190,8 +189,7 @@ module dct_cfg
   logic param_written;
   logic shadow_written;
 
-  assign access = psel && penable && (apb_state_q == APB_IDLE) && !apb_ready_q &&
-      mem_all_clear_done;
+  assign access = psel && penable && (apb_state_q == APB_IDLE) && mem_all_clear_done;
 
   always_comb begin
     for (int byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin
@@ -442,7 +440,6 @@ module dct_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_state_q <= APB_IDLE;
-      apb_ready_q <= 1'b0;
       apb_error_q <= 1'b0;
       apb_rdata_q <= '0;
     end else if (apb_step) begin
@@ -454,38 +451,33 @@ module dct_cfg
             apb_state_q <= APB_UNIT;
           end else begin
             apb_state_q <= APB_RESPOND;
-            apb_ready_q <= 1'b1;
             apb_error_q <= pwrite ? write_error : (target == TARGET_NONE);
             apb_rdata_q <= (pwrite || (target == TARGET_NONE)) ? '0 : read_value;
           end
         end
         APB_TABLE: begin
           apb_state_q <= APB_RESPOND;
-          apb_ready_q <= 1'b1;
           apb_error_q <= mem_cfg_rsp.error;
           apb_rdata_q <= (pwrite || mem_cfg_rsp.error) ? '0 : mem_cfg_rsp.rdata;
         end
         APB_UNIT: begin
           apb_state_q <= APB_RESPOND;
-          apb_ready_q <= 1'b1;
           apb_error_q <= unit_rsp.error;
           apb_rdata_q <= (pwrite || unit_rsp.error) ? '0 : unit_rsp.rdata;
         end
         APB_RESPOND: begin
           apb_state_q <= APB_IDLE;
-          apb_ready_q <= 1'b0;
         end
         default: begin
           apb_state_q <= APB_IDLE;
-          apb_ready_q <= 1'b0;
         end
       endcase
     end
   end
 
-  assign pready = apb_ready_q;
-  assign pslverr = apb_ready_q && apb_error_q;
-  assign prdata = apb_ready_q ? apb_rdata_q : '0;
+  assign pready = (apb_state_q == APB_RESPOND);
+  assign pslverr = pready && apb_error_q;
+  assign prdata = pready ? apb_rdata_q : '0;
 
   // Unit register windows. The request leaves a flop, and the unit that was
   // addressed answers with a done strobe one or more cycles later.
@@ -692,8 +684,8 @@ module dct_cfg
     cfg_all_event = '0;
     cfg_all_event.result_valid = result_valid;
     cfg_all_event.result = result;
-    cfg_all_event.apb_done = apb_ready_q;
-    cfg_all_event.apb_slverr = apb_ready_q && apb_error_q;
+    cfg_all_event.apb_done = pready;
+    cfg_all_event.apb_slverr = pslverr;
   end
 
   logic unused_inputs;
