@@ -69,7 +69,8 @@ constexpr int kSramCalB = 32;
 constexpr int kSramJetA = 64;
 constexpr int kSramJetB = 96;
 constexpr int kSramDepth = 64;
-constexpr uint64_t kRowChangeKeep = 32;  // cycles of row history, past the longest APB table read
+// cycles of row history, past the longest APB table read and the first row of a bank clear
+constexpr uint64_t kRowChangeKeep = 96;
 
 struct Params {
   uint32_t epoch = 0x00;
@@ -434,6 +435,12 @@ class DctModel {
   uint32_t spy_position(const SpyState& spy, uint64_t t, uint32_t& mask) const;
   ApbResult spy_response(uint16_t addr, bool write);
 
+  // APB writes and clears, each row written in its cycle W of the specification
+  void mem_write_row(int sram, int row, const Row& codeword, uint64_t written);
+  void mem_table_write(int table, int bank, int row, const Row& data);
+  void mem_clear(bool by_row, int table, int bank, int row);
+  void mem_keep_late_upsets();
+
   // storage
   Row& sram_row(int sram, int row);
   const Row& sram_row(int sram, int row) const;
@@ -551,8 +558,17 @@ class DctModel {
   struct RowChange {
     uint64_t cycle;
     Row before;
+    std::vector<int> bits = {};  // upset bits, none for a write-back
   };
   std::map<std::pair<int, int>, std::vector<RowChange>> row_changes_;
+  // upsets that came after the SRAM write of the transfer now completing
+  struct LateUpset {
+    uint64_t cycle;
+    int sram;
+    int row;
+    int bit;
+  };
+  std::vector<LateUpset> late_upsets_;
   mutable std::vector<std::pair<int, int>>* jet_read_log_ = nullptr;  // JET row and slot of every seed
   bool keep_tau_windows_ = false;
   mutable std::map<std::pair<uint64_t, int>, std::vector<TauWindow>> tau_windows_;

@@ -189,6 +189,7 @@ void DctModel::flip(int sram, int row, int bit) {
       clean_rows_[{sram, row}] = sram_row(sram, row);
   }
   note_row_change(sram, row);
+  row_changes_[{sram, row}].back().bits.push_back(bit);
   codec::flip_bit(sram_row(sram, row), bit);
   upset_[sram][row] = true;
   mon_flip(sram, row);
@@ -953,7 +954,7 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
   int width = word == 6 ? 30 : 32;
   uint32_t merged = merge(codec::get_field(row_data, 32 * word, width), data, strb);
   codec::set_field(row_data, 32 * word, width, merged);
-  table_row_write(table, bank, row, row_data);
+  mem_table_write(table, bank, row, row_data);
   bank_.dirty = true;
   return result;
 }
@@ -969,23 +970,7 @@ ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
 
   ApbResult result = shadow_write_check(bank, seen_slverr);
   if (result.slverr) return result;
-  if (by_row) {
-    int sram, index;
-    table_location(table, bank, row, sram, index);
-    sram_row(sram, index) = Row{};
-    upset_[sram][index] = false;
-    clean_rows_.erase({sram, index});
-  } else {
-    int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
-    for (int base : bases) {
-      for (int position = 0; position < 32; ++position) {
-        if (!sram_valid(base + position)) continue;
-        srams_[base + position].fill(Row{});
-        upset_[base + position].fill(false);
-        for (int index = 0; index < kSramDepth; ++index) clean_rows_.erase({base + position, index});
-      }
-    }
-  }
+  mem_clear(by_row, table, bank, row);
   bank_.dirty = true;
   return result;
 }

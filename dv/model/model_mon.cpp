@@ -925,14 +925,13 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
           for (int position = 0; position < 32; ++position) {
             if (!sram_valid(base + position)) continue;
             mon_row_written(base + position, -1, mon_.data_cycle_before(last, jet_rows_per_position_ - 1));
-            for (int row = 0; row < kSramDepth; ++row) {
-              uint64_t written = row < rows ? mon_.data_cycle_before(last, jet_rows_per_position_ - 1 - row) : last;
-              mon_row_written(base + position, row, written);
-            }
+            for (int row = 0; row < rows; ++row)
+              mon_row_written(base + position, row, mon_.data_cycle_before(last, jet_rows_per_position_ - 1 - row));
           }
         }
       }
     }
+    mem_keep_late_upsets();
     (void)changed;
   }
   mon_slverr(result, seen_slverr, edge);

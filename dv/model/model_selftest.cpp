@@ -1323,6 +1323,109 @@ void test_monitor_clear_timing() {
         "clear timing: JET scrub MEM_UE is 0 to 1, got " + std::to_string(jet.low) + " to " + std::to_string(jet.high));
 }
 
+// A table write or clear lands in its SRAM in cycle W, two cycles before its
+// pready, so an upset injected after the edge of W stays in the row and one
+// injected up to that edge is gone. Here a write completes in the cycle()
+// before the call, so W is bench.cycle - 3 when it is made.
+void test_write_timing() {
+  Bench bench(8);
+  bench.run(20);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(300);
+  int shadow = 1 - bench.model.active_bank();
+  auto count = [&](bool uncorrectable) {
+    bench.run(9);
+    int id = (uncorrectable ? kMonMemUe : kMonMemCorr) + mon_mem_index(0, shadow, kMonKindApb);
+    return bench.model.mon_counter(id);
+  };
+  auto differs = [&](int sram, int row) {
+    Row physical = bench.model.physical_row(sram, row), clean = bench.model.clean_codeword(sram, row);
+    int bits = 0;
+    for (int w = 0; w < 4; ++w) bits += __builtin_popcountll(physical[w] ^ clean[w]);
+    return bits;
+  };
+  // upset in cycle c = W + after, then the transfer with pready in W + 2
+  auto upset_write = [&](int table_row, std::vector<int> bits, int after, uint16_t address, uint32_t data) {
+    int sram, row;
+    bench.model.table_location(0, shadow, table_row, sram, row);
+    for (int bit : bits) bench.model.flip(sram, row, bit);
+    bench.run(3 - after);
+    return bench.write(address, data);
+  };
+  uint16_t window = static_cast<uint16_t>(DCT_WIN_CAL(shadow));
+  int sram, row;
+
+  // a write: upset in W + 1 kept and counted by the next read, in W erased
+  bench.model.table_location(0, shadow, 5, sram, row);
+  ApbResult write = upset_write(5, {9 * 3 + 2}, 1, static_cast<uint16_t>(window + 32 * 5), 0x1234);
+  check(!write.slverr && differs(sram, row) == 1, "write timing: upset in W + 1 kept by a write");
+  MonRange before = count(false);
+  check(bench.read(static_cast<uint16_t>(window + 32 * 5)).rdata == 0x1234, "write timing: written word read back");
+  MonRange after = count(false);
+  check(after.low == before.low + 1 && after.high == before.high + 1, "write timing: kept upset counted by the read");
+  bench.model.repair(sram, row);
+  bench.model.table_location(0, shadow, 6, sram, row);
+  write = upset_write(6, {9 * 3 + 2}, 0, static_cast<uint16_t>(window + 32 * 6 + 4), 0x5678);
+  check(!write.slverr && differs(sram, row) == 0 && bench.model.row_is_clean(sram, row),
+        "write timing: upset in W erased by a write");
+  before = count(false);
+  check(bench.read(static_cast<uint16_t>(window + 32 * 6 + 4)).rdata == 0x5678, "write timing: second word read back");
+  after = count(false);
+  check(after.low == before.low && after.high == before.high, "write timing: erased upset not counted");
+
+  // two symbols in W + 2 make the written row uncorrectable, a ROW clear with
+  // an upset in its W repairs it, and one in W + 1 stays after the clear
+  bench.model.table_location(0, shadow, 7, sram, row);
+  write = upset_write(7, {0, 100}, 2, static_cast<uint16_t>(window + 32 * 7), 0x9ABC);
+  before = count(true);
+  check(!write.slverr && bench.read(static_cast<uint16_t>(window + 32 * 7)).slverr,
+        "write timing: two symbols in W + 2 leave the row uncorrectable");
+  after = count(true);
+  check(after.low == before.low + 1, "write timing: uncorrectable read counted");
+  uint32_t clear = DCT_TABLE_CLEAR_ROW | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0u) | 7u;
+  write = upset_write(7, {50}, 0, DCT_REG_TABLE_CLEAR, clear);
+  check(!write.slverr && bench.model.row_is_clean(sram, row) && bench.model.physical_row(sram, row) == Row{},
+        "write timing: ROW clear erases the rows and an upset in its W");
+  write = upset_write(7, {50}, 1, DCT_REG_TABLE_CLEAR, clear);
+  check(!write.slverr && differs(sram, row) == 1, "write timing: upset in W + 1 kept by a ROW clear");
+  bench.model.repair(sram, row);
+
+  // BANK clear: data cycle j writes SRAM row j. CAL SRAM row 9 is never written.
+  uint64_t previous = bench.model.mon_phase8_starts().back();
+  while (bench.model.mon_phase8_starts().back() == previous) bench.run(1);
+  uint64_t s = bench.model.mon_phase8_starts().back();
+  auto data_cycle = [&](int j) { return s + 1 + static_cast<uint64_t>(j + j / 8); };
+  int jet_rows = bench.model.table_rows(1) / 2;
+  int cal_base = shadow ? kSramCalB : kSramCalA, jet_base = shadow ? kSramJetB : kSramJetA;
+  bench.model.flip(cal_base + 2, 9, 40);
+  struct Hit {
+    int sram, row;
+    uint64_t cycle;
+    bool kept;
+  };
+  std::vector<Hit> hits = {{cal_base + 1, 2, data_cycle(2), false},       {cal_base + 3, 3, data_cycle(3) + 1, true},
+                           {jet_base, 20, data_cycle(20), false},         {jet_base + 1, 20, data_cycle(20) + 1, true},
+                           {jet_base, jet_rows - 1, data_cycle(jet_rows - 1) + 2, true}};
+  for (const Hit& hit : hits) {
+    bench.run(static_cast<int>(hit.cycle - bench.cycle));
+    bench.model.flip(hit.sram, hit.row, 9 * 10 + 3);
+  }
+  uint64_t ready = data_cycle(jet_rows - 1) + 2;
+  bench.run(static_cast<int>(ready + 1 - bench.cycle));
+  bench.model.apb_access(s - 2);
+  check(!bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_BANK | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0u)).slverr,
+        "write timing: BANK clear accepted");
+  for (const Hit& hit : hits) {
+    check(differs(hit.sram, hit.row) == (hit.kept ? 1 : 0),
+          "write timing: BANK clear " + std::string(hit.kept ? "keeps" : "erases") + " the upset of SRAM " +
+              std::to_string(hit.sram) + " row " + std::to_string(hit.row));
+  }
+  Row unused = bench.model.physical_row(cal_base + 2, 9);
+  check(unused[0] == uint64_t{1} << 40 && unused[1] == 0 && unused[2] == 0 && unused[3] == 0,
+        "write timing: BANK clear leaves CAL SRAM row 9 as it was");
+  bench.model.flip(cal_base + 2, 9, 40);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1350,6 +1453,7 @@ int main(int argc, char** argv) {
   test_lock_rise(true);
   test_repair_and_scrub();
   test_monitor_clear_timing();
+  test_write_timing();
   std::printf("model self-test: %d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }

@@ -1,0 +1,83 @@
+// Table writes and clears in the SRAM cycle of the specification
+
+#include <algorithm>
+
+#include "dct_model.h"
+#include "model_codec.h"
+
+namespace dct {
+
+namespace {
+
+// a table write or clear raises pready two cycles after its last SRAM write
+constexpr uint64_t kWriteReady = 2;
+
+uint64_t before(uint64_t cycle, uint64_t distance) { return cycle > distance ? cycle - distance : 0; }
+
+}  // namespace
+
+// The model hears of a write only after its pready edge, W + 2 or later, but
+// the row was written in W. So the row takes its new codeword as of W, and
+// every upset injected after the edge of W is put back on top once the write
+// has been booked. No read of the row is issued between W and pready, since
+// the transfer holds the port, so the history keeps no entry for the write.
+void DctModel::mem_write_row(int sram, int row, const Row& codeword, uint64_t written) {
+  std::vector<RowChange>& changes = row_changes_[{sram, row}];
+  for (const RowChange& change : changes) {
+    if (change.cycle <= written) continue;
+    for (int bit : change.bits) late_upsets_.push_back({change.cycle, sram, row, bit});
+  }
+  changes.erase(std::remove_if(changes.begin(), changes.end(),
+                               [written](const RowChange& change) { return change.cycle > written; }),
+                changes.end());
+
+  sram_row(sram, row) = codeword;
+  upset_[sram][row] = false;
+  clean_rows_.erase({sram, row});
+}
+
+void DctModel::mem_table_write(int table, int bank, int row, const Row& data) {
+  int sram, index;
+  table_location(table, bank, row, sram, index);
+  mem_write_row(sram, index, codec::encode(data), before(now_, 1 + kWriteReady));
+  table_row_write(table, bank, row, data);
+}
+
+// Row j of every SRAM of the bank is written in data cycle j, the last JET row
+// two cycles before pready. CAL SRAMs hold 8 rows and the rest of them is
+// never written, and JET SRAMs are written up to row CORE*4 - 1.
+void DctModel::mem_clear(bool by_row, int table, int bank, int row) {
+  uint64_t last = before(now_, 1 + kWriteReady);
+  if (by_row) {
+    int sram, index;
+    table_location(table, bank, row, sram, index);
+    mem_write_row(sram, index, Row{}, last);
+    return;
+  }
+  int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
+  for (int base : bases) {
+    int rows = base == kSramCalA || base == kSramCalB ? 8 : jet_rows_per_position_;
+    for (int position = 0; position < 32; ++position) {
+      if (!sram_valid(base + position)) continue;
+      for (int j = 0; j < rows; ++j)
+        mem_write_row(base + position, j, Row{}, mon_.data_cycle_before(last, jet_rows_per_position_ - 1 - j));
+    }
+  }
+}
+
+// Each upset goes back in at its own cycle, so that its exposure to the
+// scrubber and the row history start where they did in the design
+void DctModel::mem_keep_late_upsets() {
+  std::vector<LateUpset> upsets;
+  upsets.swap(late_upsets_);
+  std::stable_sort(upsets.begin(), upsets.end(),
+                   [](const LateUpset& a, const LateUpset& b) { return a.cycle < b.cycle; });
+  uint64_t now = now_;
+  for (const LateUpset& upset : upsets) {
+    now_ = upset.cycle;
+    flip(upset.sram, upset.row, upset.bit);
+  }
+  now_ = now;
+}
+
+}  // namespace dct
