@@ -133,20 +133,6 @@ const Row& DctModel::row_at_issue(int sram, int row, uint64_t issue) const {
   return sram_row(sram, row);
 }
 
-// Issue cycle of the row read of an APB table transfer whose pready is in the
-// cycle before now. A read has pready in I + 6. A write has it two cycles
-// after its write W, the first data cycle from I + 5, so I is W - 6 when W - 1
-// is a phase 8 and the request reached the port by then, and W - 5 otherwise.
-uint64_t DctModel::table_read_issue(bool write) const {
-  uint64_t ready = before(now_, 1);
-  if (!write) return before(ready, 6);
-  uint64_t written = before(ready, 2);
-  uint64_t access = std::max(transfer_access_, before(port_free_, 1));
-  const std::vector<uint64_t>& starts = mon_.phase8_starts();
-  bool phase8 = std::find(starts.begin(), starts.end(), before(written, 1)) != starts.end();
-  return phase8 && access + 3 <= before(written, 6) ? before(written, 6) : before(written, 5);
-}
-
 void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);

@@ -16,6 +16,29 @@ uint64_t before(uint64_t cycle, uint64_t distance) { return cycle > distance ? c
 
 }  // namespace
 
+// Issue cycle of the row read of an APB table transfer whose pready is in the
+// cycle before now. A read has pready in I + 6. The read of a write is issued
+// in the first data cycle from A + 3, where A is the access cycle, or I_L + 5
+// for a transfer that waited for a walk. A write refused for an uncorrectable
+// row then has pready in I + 6, and an accepted one two cycles after its write
+// W, the first data cycle from I + 5. Without a known access cycle I is found
+// back from W, as W - 6 when W - 1 is a phase 8 and W - 5 otherwise.
+uint64_t DctModel::table_read_issue(bool write) const {
+  uint64_t ready = before(now_, 1);
+  if (!write) return before(ready, 6);
+  const std::vector<uint64_t>& starts = mon_.phase8_starts();
+  auto phase8 = [&starts](uint64_t cycle) {
+    if (!starts.empty() && cycle > starts.back()) return (cycle - starts.back()) % 9 == 0;
+    return std::binary_search(starts.begin(), starts.end(), cycle);
+  };
+  uint64_t access = std::max(transfer_access_, before(port_free_, 1));
+  uint64_t issue = access + 3;
+  while (phase8(issue)) ++issue;
+  if (issue + 6 <= ready) return issue;
+  uint64_t written = before(ready, kWriteReady);
+  return phase8(before(written, 1)) && access + 3 <= before(written, 6) ? before(written, 6) : before(written, 5);
+}
+
 // The model hears of a write only after its pready edge, W + 2 or later, but
 // the row was written in W. So the row takes its new codeword as of W, and
 // every upset injected after the edge of W is put back on top once the write

@@ -218,6 +218,7 @@ void Bench::step() {
     std::fflush(stdout);
     std::exit(1);
   }
+  if (edge_hook_) edge_hook_();
 }
 
 // One line a cycle, in hex, as the ports stand just before the rising edge:

@@ -118,6 +118,8 @@ class Bench {
 
   // upsets, applied to the design and to the model
   void flip(int sram, int row, int bit);
+  // called after every edge, so that a test can place upsets inside a transfer
+  void set_edge_hook(std::function<void()> hook) { edge_hook_ = std::move(hook); }
   int sram_bit(int sram, int row, int bit);
 
   // checking
@@ -217,6 +219,7 @@ class Bench {
   bool first_access_ = false;
   bool check_register_timing_ = false;
   int earliest_skew_ = 0;
+  std::function<void()> edge_hook_;
 };
 
 }  // namespace tb
