@@ -558,7 +558,8 @@ class DctModel {
   struct RowChange {
     uint64_t cycle;
     Row before;
-    std::vector<int> bits = {};  // upset bits, none for a write-back
+    std::vector<int> bits = {};  // upset bits
+    bool written_back = false;   // a write-back, before any upset of the same cycle
   };
   std::map<std::pair<int, int>, std::vector<RowChange>> row_changes_;
   // upsets that came after the SRAM write of the transfer now completing

@@ -238,6 +238,7 @@ Row DctModel::physical_row(int sram, int row) const {
 void DctModel::repair(int sram, int row) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return;
   note_row_change(sram, row);
+  row_changes_[{sram, row}].back().written_back = true;
   Row data, fixed;
   if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
     auto remembered = clean_rows_.find({sram, row});

@@ -45,11 +45,15 @@ uint64_t DctModel::table_read_issue(bool write) const {
 // has been booked. No read of the row is issued between W and pready, since
 // the transfer holds the port, so the history keeps no entry for the write.
 void DctModel::mem_write_row(int sram, int row, const Row& codeword, uint64_t written) {
+  // a write-back seen after W has taken the upsets before it out again
   std::vector<RowChange>& changes = row_changes_[{sram, row}];
+  std::vector<LateUpset> late;
   for (const RowChange& change : changes) {
     if (change.cycle <= written) continue;
-    for (int bit : change.bits) late_upsets_.push_back({change.cycle, sram, row, bit});
+    if (change.written_back) late.clear();
+    for (int bit : change.bits) late.push_back({change.cycle, sram, row, bit});
   }
+  late_upsets_.insert(late_upsets_.end(), late.begin(), late.end());
   changes.erase(std::remove_if(changes.begin(), changes.end(),
                                [written](const RowChange& change) { return change.cycle > written; }),
                 changes.end());

@@ -1398,17 +1398,30 @@ void test_write_timing() {
   int jet_rows = bench.model.table_rows(1) / 2;
   int cal_base = shadow ? kSramCalB : kSramCalA, jet_base = shadow ? kSramJetB : kSramJetA;
   bench.model.flip(cal_base + 2, 9, 40);
+  // CAL SRAM row 1 of position 4 is upset after its write and written back
+  // before the clear's pready, so it ends up clean
   struct Hit {
     int sram, row;
     uint64_t cycle;
     bool kept;
+    bool written_back;
   };
-  std::vector<Hit> hits = {{cal_base + 1, 2, data_cycle(2), false},       {cal_base + 3, 3, data_cycle(3) + 1, true},
-                           {jet_base, 20, data_cycle(20), false},         {jet_base + 1, 20, data_cycle(20) + 1, true},
-                           {jet_base, jet_rows - 1, data_cycle(jet_rows - 1) + 2, true}};
+  std::vector<Hit> hits = {{cal_base + 1, 2, data_cycle(2), false, false},
+                           {cal_base + 4, 1, data_cycle(1) + 1, false, false},
+                           {cal_base + 3, 3, data_cycle(3) + 1, true, false},
+                           {cal_base + 4, 1, data_cycle(1) + 12, false, true},
+                           {jet_base, 20, data_cycle(20), false, false},
+                           {jet_base + 1, 20, data_cycle(20) + 1, true, false},
+                           {jet_base, jet_rows - 1, data_cycle(jet_rows - 1) + 2, true, false}};
+  std::sort(hits.begin(), hits.end(), [](const Hit& a, const Hit& b) { return a.cycle < b.cycle; });
   for (const Hit& hit : hits) {
     bench.run(static_cast<int>(hit.cycle - bench.cycle));
-    bench.model.flip(hit.sram, hit.row, 9 * 10 + 3);
+    if (hit.written_back) {
+      check(!bench.model.rows_awaiting_repair().empty(), "write timing: upset of CAL SRAM row 1 awaits its write-back");
+      bench.model.repair_seen(hit.sram, hit.row);
+    } else {
+      bench.model.flip(hit.sram, hit.row, 9 * 10 + 3);
+    }
   }
   uint64_t ready = data_cycle(jet_rows - 1) + 2;
   bench.run(static_cast<int>(ready + 1 - bench.cycle));
@@ -1416,6 +1429,7 @@ void test_write_timing() {
   check(!bench.write(DCT_REG_TABLE_CLEAR, DCT_TABLE_CLEAR_BANK | (shadow ? DCT_TABLE_CLEAR_BANK_B : 0u)).slverr,
         "write timing: BANK clear accepted");
   for (const Hit& hit : hits) {
+    if (hit.written_back) continue;
     check(differs(hit.sram, hit.row) == (hit.kept ? 1 : 0),
           "write timing: BANK clear " + std::string(hit.kept ? "keeps" : "erases") + " the upset of SRAM " +
               std::to_string(hit.sram) + " row " + std::to_string(hit.row));
@@ -1423,6 +1437,8 @@ void test_write_timing() {
   Row unused = bench.model.physical_row(cal_base + 2, 9);
   check(unused[0] == uint64_t{1} << 40 && unused[1] == 0 && unused[2] == 0 && unused[3] == 0,
         "write timing: BANK clear leaves CAL SRAM row 9 as it was");
+  check(bench.model.row_is_clean(cal_base + 4, 1) && bench.model.physical_row(cal_base + 4, 1) == Row{},
+        "write timing: an upset written back before pready stays out of the cleared row");
   bench.model.flip(cal_base + 2, 9, 40);
 }
 

@@ -98,8 +98,9 @@ class WriteUpset {
   void run();
 
  private:
-  void round(int table, bool clear, bool uncorrectable, uint64_t offset, Tally& tally);
+  void round(int table, bool clear, bool uncorrectable, int phase, uint64_t offset, Tally& tally);
   void bank_clear(Tally& tally);
+  void wait_repairs();
   bool pick_row(int table, int& row);
   void fill(int table, int row, uint32_t data);
 
@@ -138,7 +139,7 @@ void WriteUpset::fill(int table, int row, uint32_t data) {
 // replaces the row, so an upset with t <= W is gone and one with t > W stays.
 // A row found uncorrectable in I is not written, and its transfer ends with
 // SLVERR in I + 6.
-void WriteUpset::round(int table, bool clear, bool uncorrectable, uint64_t offset, Tally& tally) {
+void WriteUpset::round(int table, bool clear, bool uncorrectable, int phase, uint64_t offset, Tally& tally) {
   int row = 0;
   if (!pick_row(table, row)) return;
   int sram, index;
@@ -170,9 +171,8 @@ void WriteUpset::round(int table, bool clear, bool uncorrectable, uint64_t offse
   uint32_t corr_before = apb_count(bench_, table, shadow_, false);
   uint32_t ue_before = apb_count(bench_, table, shadow_, true);
 
-  // the access cycle walks through the phases from round to round
   uint64_t access = bench_.cycle() + 3;
-  while (phase_of(bench_, access) != static_cast<int>(offset % 9)) ++access;
+  while (phase_of(bench_, access) != phase) ++access;
   Timing timing = access_timing(bench_, access, clear);
   uint64_t upset = access + offset;
   bool seen = !clear && upset <= timing.read;
@@ -196,16 +196,17 @@ void WriteUpset::round(int table, bool clear, bool uncorrectable, uint64_t offse
 
   std::string what = std::string(clear ? "ROW clear" : "write") + " of " + (table ? "JET" : "CAL") + " row " +
                      std::to_string(row) + ", " + (uncorrectable ? "two-symbol" : "single") + " upset in A + " +
-                     std::to_string(offset) + " (I = A + " + std::to_string(timing.read - access) + ", W = A + " +
-                     std::to_string(timing.write - access) + ")";
+                     std::to_string(offset) + " (A in phase " + std::to_string(phase) + ", I = A + " +
+                     std::to_string(timing.read - access) + ", W = A + " + std::to_string(timing.write - access) + ")";
   uint64_t seen_ready = access - 1 + response.cycles;
   if (seen_ready != ready)
     bench_.error(what + ": pready in A + " + std::to_string(seen_ready - access) + ", expected A + " +
                  std::to_string(ready - access));
   if (response.slverr != refused) bench_.error(what + ": SLVERR " + std::to_string(response.slverr));
 
-  // The row in the SRAM three cycles after pready, before any write-back of the
-  // kept upset, which needs a scrub read after the upset and a later phase 8
+  // The row in the SRAM once pready and the upset have passed, before any
+  // write-back of a kept upset, which needs a scrub read after the upset and a
+  // later phase 8
   dct::Row base = refused ? old_codeword : written;
   dct::Row expected = kept ? row_xor(base, flip_mask(bits)) : base;
   dct::Row seen_row = design_row(bench_, sram, index);
@@ -349,6 +350,15 @@ void WriteUpset::bank_clear(Tally& tally) {
   read_scrub_counts(bench_, 1, shadow_);
 }
 
+// Kept upsets are written back before the shadow is loaded again, because a
+// row loaded through the test access port would not drop a queued write-back
+void WriteUpset::wait_repairs() {
+  bench_.run_until([&] { return bench_.model().rows_awaiting_repair().empty(); }, 9 * 2000,
+                   "the write-back of every kept upset");
+  read_scrub_counts(bench_, 0, shadow_);
+  read_scrub_counts(bench_, 1, shadow_);
+}
+
 void WriteUpset::run() {
   int core = bench_.core();
   bench_.lanes().set_generator([this, core](uint64_t) { return physics_grid(core, rng_, 6, 3); });
@@ -360,15 +370,17 @@ void WriteUpset::run() {
   bench_.write(DCT_REG_MON_ENABLE, DCT_MON_STATUS_MASK);
   shadow_ = bench_.shadow_bank();
 
-  // The longest transfer is a write with its read and write each pushed by a
-  // phase 8: A + 3 to I, I + 5 to W and pready two cycles later, plus two
+  // every phase of the access cycle, and upsets from A to two after pready
   Tally tally;
-  const uint64_t last_offset = 3 + 1 + 5 + 1 + 2 + 2;
   for (int clear = 0; clear < 2; ++clear) {
     for (int uncorrectable = 0; uncorrectable < 2; ++uncorrectable) {
-      for (uint64_t offset = 0; offset <= last_offset; ++offset) {
-        int table = static_cast<int>(offset % 2);
-        round(table, clear != 0, uncorrectable != 0, offset, tally);
+      for (int phase = 0; phase < 9; ++phase) {
+        uint64_t sample = bench_.crossing_phase0(0) + 9 + static_cast<uint64_t>(phase);
+        Timing timing = access_timing(bench_, sample, clear != 0);
+        for (uint64_t offset = 0; offset <= timing.ready + 2 - sample; ++offset) {
+          int table = static_cast<int>((offset + static_cast<uint64_t>(phase)) % 2);
+          round(table, clear != 0, uncorrectable != 0, phase, offset, tally);
+        }
       }
     }
   }
@@ -376,14 +388,13 @@ void WriteUpset::run() {
               std::to_string(tally.erased) + " erased, " + std::to_string(tally.read) + " found by the read");
   if (tally.kept == 0 || tally.erased == 0 || tally.read == 0) bench_.error("an outcome of a write was never reached");
 
-  bank_clear(tally);
-
-  // Kept upsets are written back before the shadow is loaded again, because a
-  // row loaded through the test access port would not drop a queued write-back
-  bench_.run_until([&] { return bench_.model().rows_awaiting_repair().empty(); }, 9 * 2000,
-                   "the write-back of every kept upset");
-  read_scrub_counts(bench_, 0, shadow_);
-  read_scrub_counts(bench_, 1, shadow_);
+  // three BANK clears at random phases, the shadow loaded again before each
+  for (int clear = 0; clear < 3; ++clear) {
+    wait_repairs();
+    if (clear > 0) bench_.load_shadow(random_config(rng_, core), 8);
+    bank_clear(tally);
+  }
+  wait_repairs();
 
   // the shadow loads and commits again, and frames run on it
   Config config = random_config(rng_, core);
