@@ -133,20 +133,6 @@ const Row& DctModel::row_at_issue(int sram, int row, uint64_t issue) const {
   return sram_row(sram, row);
 }
 
-// Issue cycle of the row read of an APB table transfer whose pready is in the
-// cycle before now. A read has pready in I + 6. A write has it two cycles
-// after its write W, the first data cycle from I + 5, so I is W - 6 when W - 1
-// is a phase 8 and the request reached the port by then, and W - 5 otherwise.
-uint64_t DctModel::table_read_issue(bool write) const {
-  uint64_t ready = before(now_, 1);
-  if (!write) return before(ready, 6);
-  uint64_t written = before(ready, 2);
-  uint64_t access = std::max(transfer_access_, before(port_free_, 1));
-  const std::vector<uint64_t>& starts = mon_.phase8_starts();
-  bool phase8 = std::find(starts.begin(), starts.end(), before(written, 1)) != starts.end();
-  return phase8 && access + 3 <= before(written, 6) ? before(written, 6) : before(written, 5);
-}
-
 void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   int sram, index;
   table_location(table, bank, row, sram, index);
@@ -189,6 +175,7 @@ void DctModel::flip(int sram, int row, int bit) {
       clean_rows_[{sram, row}] = sram_row(sram, row);
   }
   note_row_change(sram, row);
+  row_changes_[{sram, row}].back().bits.push_back(bit);
   codec::flip_bit(sram_row(sram, row), bit);
   upset_[sram][row] = true;
   mon_flip(sram, row);
@@ -251,6 +238,7 @@ Row DctModel::physical_row(int sram, int row) const {
 void DctModel::repair(int sram, int row) {
   if (!sram_valid(sram) || row < 0 || row >= kSramDepth) return;
   note_row_change(sram, row);
+  row_changes_[{sram, row}].back().written_back = true;
   Row data, fixed;
   if (codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable) {
     auto remembered = clean_rows_.find({sram, row});
@@ -953,7 +941,7 @@ ApbResult DctModel::table_access(uint16_t addr, bool write, uint32_t data, uint8
   int width = word == 6 ? 30 : 32;
   uint32_t merged = merge(codec::get_field(row_data, 32 * word, width), data, strb);
   codec::set_field(row_data, 32 * word, width, merged);
-  table_row_write(table, bank, row, row_data);
+  mem_table_write(table, bank, row, row_data);
   bank_.dirty = true;
   return result;
 }
@@ -969,23 +957,7 @@ ApbResult DctModel::table_clear(uint32_t value, int seen_slverr) {
 
   ApbResult result = shadow_write_check(bank, seen_slverr);
   if (result.slverr) return result;
-  if (by_row) {
-    int sram, index;
-    table_location(table, bank, row, sram, index);
-    sram_row(sram, index) = Row{};
-    upset_[sram][index] = false;
-    clean_rows_.erase({sram, index});
-  } else {
-    int bases[2] = {bank ? kSramCalB : kSramCalA, bank ? kSramJetB : kSramJetA};
-    for (int base : bases) {
-      for (int position = 0; position < 32; ++position) {
-        if (!sram_valid(base + position)) continue;
-        srams_[base + position].fill(Row{});
-        upset_[base + position].fill(false);
-        for (int index = 0; index < kSramDepth; ++index) clean_rows_.erase({base + position, index});
-      }
-    }
-  }
+  mem_clear(by_row, table, bank, row);
   bank_.dirty = true;
   return result;
 }
