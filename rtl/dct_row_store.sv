@@ -46,6 +46,20 @@ module dct_row_store
   // same place in their row group when STORE_ROWS is a multiple of the group
   // size or the store holds every row once, so the write data of an entry
   // needs no select.
+  localparam int KEPT_ROWS = LAST_ROW - FIRST_ROW + 1;
+  localparam int LAST_STEP_ROW = ROWS_PER_STEP * (STEPS - 1);
+
+  if ((STORE_ROWS % ROWS_PER_GROUP != 0) && (STORE_ROWS < KEPT_ROWS)) begin : g_depth_error
+    $error("dct_row_store: STORE_ROWS must be a multiple of the group size or hold every kept row");
+  end
+
+  // Every window row of every step must be a kept row
+  if ((TOTAL_OFFSET < FIRST_ROW) || (TOTAL_OFFSET + LAST_STEP_ROW + TOTAL_ROWS - 1 > LAST_ROW) ||
+      (LAYER_OFFSET < FIRST_ROW) || (LAYER_OFFSET + LAST_STEP_ROW + LAYER_ROWS - 1 > LAST_ROW) ||
+      (FLAG_OFFSET < FIRST_ROW) || (FLAG_OFFSET + LAST_STEP_ROW + FLAG_ROWS - 1 > LAST_ROW))
+  begin : g_window_error
+    $error("dct_row_store: a window row lies outside the kept rows");
+  end
 
   // Write rows of this group
   logic [STORE_ROWS-1:0] store_write;

@@ -40,13 +40,13 @@ module dct_tau
   localparam int CLUSTER_COLS = CORE + 2 * TAU_ETA_REACH;
   localparam int BLOCK_COLS = CORE / 2;
 
-  // The store keeps grid rows 1 to GRID-2, the rows of the 7x7 windows. At
-  // CORE 16 it holds them modulo 12, and each row is overwritten, by the row
-  // 12 above it or by the next crossing, only after the last step that reads
-  // it. Eleven entries would lose grid row 9 to row 20 before step 4, and
-  // rows 0 and 23 in the store would lose row 11 to row 23 before step 5. At
-  // CORE 8 the last steps read after the next crossing's first groups are
-  // written, so every row keeps its own entry.
+  // The store keeps grid rows 1 to GRID-2, which the 7x7 windows reach. At
+  // CORE 16 it holds them modulo 12, and a row is overwritten, by the row 12
+  // above it or by the next crossing, only after the last step that reads it.
+  // With 11 entries row 20 would overwrite row 9 before step 4 reads it, and
+  // keeping rows 0 and 23 as well would let row 23 overwrite row 11 before
+  // step 5. At CORE 8 the next crossing's first groups arrive before the last
+  // steps, so every row has its own entry.
   localparam int FIRST_STORED_ROW = HALO - TAU_ISO_REACH;
   localparam int LAST_STORED_ROW = HALO + CORE - 1 + TAU_ISO_REACH;
   localparam int STORE_ROWS = (CORE == 16) ? 12 : LAST_STORED_ROW - FIRST_STORED_ROW + 1;

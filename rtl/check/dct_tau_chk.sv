@@ -6,17 +6,24 @@ module dct_tau_chk
   import dct_tau_pkg::*;
 #(
     parameter int CORE = 16,
+    localparam int GRID = CORE + 2 * HALO,
+    localparam int TPC = GRID * GRID / 8,
     localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int WINDOW_ROWS = ROWS_PER_STEP + 2 * TAU_ISO_REACH,
+    localparam int WINDOW_COLS = CORE + 2 * TAU_ISO_REACH,
     localparam int TAU_SLOTS = CORE * CORE / 4
 ) (
     input logic clk,
     input logic rst_n,
 
+    input dct_tower_t [TPC-1:0] cal_all_row,
     input logic cal_all_row_valid,
     input logic [ROW_GROUP_W-1:0] cal_all_row_index,
     input logic step_active_s0,
     input logic [STEP_W-1:0] step_index_s0,
     input dct_xing_t step_xing,
+    input logic [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][TOWER_ET_W-1:0] store_total_s0,
+    input logic [ROWS_PER_STEP-1:0][CORE-1:0] store_spike_s0,
 
     input logic step_valid_s2,
     input dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] sums_s2,
@@ -70,6 +77,85 @@ module dct_tau_chk
 
   a_strobe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |=> !tau_srt_valid [* 8]);
+
+  // Rows of the last two crossings, as received
+  localparam int ROWS_PER_GROUP = GRID / 8;
+
+  logic receive_parity_q;
+  logic receive_parity;
+  logic step_parity_q;
+  logic [1:0][GRID-1:0] grid_written_q;
+  logic [1:0][GRID-1:0][GRID-1:0][TOWER_ET_W-1:0] grid_total_q;
+  logic [1:0][GRID-1:0][GRID-1:0] grid_spike_q;
+
+  assign receive_parity = (cal_all_row_valid && (cal_all_row_index == '0)) ?
+      !receive_parity_q : receive_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      receive_parity_q <= 1'b0;
+      step_parity_q <= 1'b0;
+      grid_written_q <= '0;
+    end else begin
+      receive_parity_q <= receive_parity;
+      if (first_step_group_seen) begin
+        step_parity_q <= receive_parity;
+      end
+      if (cal_all_row_valid) begin
+        if (cal_all_row_index == '0) begin
+          grid_written_q[receive_parity] <= '0;
+        end
+        for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+          grid_written_q[receive_parity][ROWS_PER_GROUP*int'(cal_all_row_index)+row] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cal_all_row_valid) begin
+      for (int row = 0; row < ROWS_PER_GROUP; row++) begin
+        for (int col = 0; col < GRID; col++) begin
+          grid_total_q[receive_parity][ROWS_PER_GROUP*int'(cal_all_row_index)+row][col] <=
+              cal_all_row[row*GRID+col].total;
+          grid_spike_q[receive_parity][ROWS_PER_GROUP*int'(cal_all_row_index)+row][col] <=
+              cal_all_row[row*GRID+col].flags[FLAG_SPIKE];
+        end
+      end
+    end
+  end
+
+  // Every step sees the 7x7 windows of its core rows in its own crossing. This
+  // checks the depth of the row store against the step schedule, including the
+  // rows that the next crossing overwrites while the last steps run at CORE 8.
+  always_comb begin
+    if (rst_n && step_active_s0) begin
+      for (int row = 0; row < WINDOW_ROWS; row++) begin
+        int grid_row;
+        grid_row = HALO + ROWS_PER_STEP * int'(step_index_s0) - TAU_ISO_REACH + row;
+        a_window_row_received : assert (grid_written_q[step_parity_q][grid_row]);
+        for (int col = 0; col < WINDOW_COLS; col++) begin
+          a_window_total :
+          assert (store_total_s0[row][col] ==
+                  grid_total_q[step_parity_q][grid_row][HALO-TAU_ISO_REACH+col]);
+        end
+      end
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+          a_window_spike :
+          assert (store_spike_s0[row][core_eta] == grid_spike_q[step_parity_q]
+                  [HALO+ROWS_PER_STEP*int'(step_index_s0)+row][HALO+core_eta]);
+        end
+      end
+    end
+  end
+
+  // The sorter reads the slots in the strobe cycle and after it, so they hold
+  // until the next strobe
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |=> $stable(
+      tau_srt_cands
+  ) [* (PHASES - 1)]);
 
   // ET is C saturated at 16383
   logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_CLUSTER_W-1:0] cluster_s3;
@@ -172,11 +258,14 @@ bind dct_tau dct_tau_chk #(
 ) u_dct_tau_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cal_all_row(cal_all_row),
     .cal_all_row_valid(cal_all_row_valid),
     .cal_all_row_index(cal_all_row_index),
     .step_active_s0(step_active_s0),
     .step_index_s0(step_index_s0),
     .step_xing(xing_hold_q),
+    .store_total_s0(store_column_total_s0),
+    .store_spike_s0(store_column_spike_s0),
     .step_valid_s2(u_cand.step_valid_s2),
     .sums_s2(u_cand.window_s2),
     .step_valid_s3(step_valid_s3),
