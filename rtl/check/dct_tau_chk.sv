@@ -76,7 +76,7 @@ module dct_tau_chk
   ));
 
   a_strobe_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |=> !tau_srt_valid [* 8]);
+  assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |=> !tau_srt_valid [* (PHASES - 1)]);
 
   // Rows of the last two crossings, as received
   localparam int ROWS_PER_GROUP = GRID / 8;
