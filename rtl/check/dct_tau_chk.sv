@@ -129,9 +129,10 @@ module dct_tau_chk
   // checks the depth of the row store against the step schedule, including the
   // rows that the next crossing overwrites while the last steps run at CORE 8.
   always_comb begin
+    int grid_row;
+    grid_row = 0;
     if (rst_n && step_active_s0) begin
       for (int row = 0; row < WINDOW_ROWS; row++) begin
-        int grid_row;
         grid_row = HALO + ROWS_PER_STEP * int'(step_index_s0) - TAU_ISO_REACH + row;
         a_window_row_received : assert (grid_written_q[step_parity_q][grid_row]);
         for (int col = 0; col < WINDOW_COLS; col++) begin
