@@ -16,15 +16,19 @@ module dct_tau_chk
     input logic clk,
     input logic rst_n,
 
+    input dct_params_t [1:0] cfg_all_params,
     input dct_tower_t [TPC-1:0] cal_all_row,
     input logic cal_all_row_valid,
     input logic [ROW_GROUP_W-1:0] cal_all_row_index,
     input logic step_active_s0,
     input logic [STEP_W-1:0] step_index_s0,
+    input logic step_tag_s0,
     input dct_xing_t step_xing,
     input logic [WINDOW_ROWS-1:0][WINDOW_COLS-1:0][TOWER_ET_W-1:0] store_total_s0,
     input logic [ROWS_PER_STEP-1:0][CORE-1:0] store_spike_s0,
 
+    input logic step_valid_s1,
+    input logic step_tag_s1,
     input logic step_valid_s2,
     input dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] sums_s2,
     input logic step_valid_s3,
@@ -77,6 +81,43 @@ module dct_tau_chk
 
   a_strobe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tau_srt_valid |=> !tau_srt_valid [* (PHASES - 1)]);
+
+  // Bank tag and tau words of the crossing, the same in every step. The old
+  // bank must not change while the last crossing before a swap still runs its
+  // steps, which reach into the next crossing.
+  logic first_step_s0;
+  logic step_tag_q;
+  logic [TOWER_ET_W-1:0] seed_threshold_q;
+  logic [TAU_FLOOR_W-1:0] iso_floor_q;
+  logic [RATIO_W-1:0] iso_ratio_q;
+
+  assign first_step_s0 = step_active_s0 && (step_index_s0 == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_tag_q <= 1'b0;
+      seed_threshold_q <= '0;
+      iso_floor_q <= '0;
+      iso_ratio_q <= '0;
+    end else if (first_step_s0) begin
+      step_tag_q <= step_tag_s0;
+      seed_threshold_q <= cfg_all_params[step_tag_s0].tau_seed_thr;
+      iso_floor_q <= cfg_all_params[step_tag_s0].tau_iso_floor;
+      iso_ratio_q <= cfg_all_params[step_tag_s0].tau_iso_ratio;
+    end
+  end
+
+  a_step_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step_active_s0 && !first_step_s0) |->
+      (step_tag_s0 == step_tag_q) &&
+      (cfg_all_params[step_tag_s0].tau_seed_thr == seed_threshold_q));
+
+  a_isolation_bank_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid_s1 |-> (step_tag_s1 == step_tag_q) &&
+      (cfg_all_params[step_tag_s1].tau_iso_floor == iso_floor_q) &&
+      (cfg_all_params[step_tag_s1].tau_iso_ratio == iso_ratio_q));
 
   // Rows of the last two crossings, as received
   localparam int ROWS_PER_GROUP = GRID / 8;
@@ -259,14 +300,18 @@ bind dct_tau dct_tau_chk #(
 ) u_dct_tau_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_all_params(cfg_all_params),
     .cal_all_row(cal_all_row),
     .cal_all_row_valid(cal_all_row_valid),
     .cal_all_row_index(cal_all_row_index),
     .step_active_s0(step_active_s0),
     .step_index_s0(step_index_s0),
+    .step_tag_s0(step_tag_s0),
     .step_xing(xing_hold_q),
     .store_total_s0(store_column_total_s0),
     .store_spike_s0(store_column_spike_s0),
+    .step_valid_s1(column_cand_valid_s1),
+    .step_tag_s1(column_cand_tag_s1),
     .step_valid_s2(u_cand.step_valid_s2),
     .sums_s2(u_cand.window_s2),
     .step_valid_s3(step_valid_s3),
