@@ -186,7 +186,9 @@ of the block as built. The plan was fixed as each row states.
        store is sized for the 7 x 7 window at that timing.
      - ``top_tau_back_to_back`` (towers only in core rows 12 to 15 of one
        crossing and rows 1 to 5 of the next, every frame compared with the
-       model) and the step schedule assertion of the dct_tau checker
+       model), and the dct_tau checker, which asserts the step schedule and
+       compares the window of every step with the rows received for its
+       crossing
    * - With ``EGM_EN=0`` the row-store modules shared with dct_egm are
        missing from the lite file list. A tau list held in the e/gamma delay
        of dct_srt is never loaded, because ``egm_srt_valid`` is tied low, so

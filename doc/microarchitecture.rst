@@ -200,7 +200,11 @@ and holds the sideband from row group 7. The first step group is defined once,
 in ``dct_window_pkg``. ``dct_row_store`` is one eta slice of a row store, and
 ``dct_seed_test`` is the local maximum test with its reach as a parameter
 (3 x 3 on ECAL for e/gamma, 3 x 5 on the tower total for taus). The checker of
-dct_tau asserts the step schedule and the distance to the strobe.
+dct_tau asserts the step schedule and the distance to the strobe. It also keeps
+the rows of the last two crossings as they arrive and asserts that every step
+sees the windows of its own crossing, which checks the store depth, and that
+the tau words of the crossing's bank and the slots read by the sorter stay
+unchanged while they are used.
 
 A step evaluates ``CORE/8`` core rows. For step s the store presents the
 ``CORE/8 + 6`` grid rows of the 7 x 7 windows, from three rows below the
