@@ -204,13 +204,17 @@ schedule, so its candidates are complete in the same cycle, P0 + 20 (22), and
 no dct_egm, it keeps the same cycles. The two finders share three modules.
 ``dct_step_sequence`` runs eight steps, one a cycle, from the cycle after row
 group 2 (group 4 at CORE 8), takes the crossing's bank tag at the first step
-and holds the sideband from row group 7. It takes the first step group from
-``first_step_group`` in ``dct_window_pkg``, and ``window_done`` in ``dct_pkg``,
-which sets the strobe cycle, keeps the same values in ``window_start_group``.
+and holds the sideband from row group 7. The first step group is
+``window_start_group`` in ``dct_pkg``, which also sets the strobe cycle
+(``window_done``), and ``first_step_group`` in ``dct_window_pkg`` returns it.
 ``dct_row_store`` is one eta slice of a row store (dct_tau uses two, dct_egm
 four), and ``dct_seed_test`` is the local maximum test with its reach as a
 parameter (3 x 3 on ECAL for e/gamma, 3 x 5 on the tower total for taus). The
-checker of dct_tau asserts the step schedule and the distance to the strobe.
+checker of dct_tau asserts the step schedule and the distance to the strobe. It
+also keeps the rows of the last two crossings as they arrive and asserts that
+every step sees the windows of its own crossing, which checks the store depth,
+and that the tau words of the crossing's bank and the slots read by the sorter
+stay unchanged while they are used.
 
 A step evaluates ``CORE/8`` core rows. For step s the store presents the
 ``CORE/8 + 6`` grid rows of the 7 x 7 windows, from three rows below the

@@ -72,7 +72,6 @@ package dct_pkg;
   // Taus
   localparam int TAU_ET_W = 14;
   localparam int TAU_STRIP_W = TOWER_ET_W + 2;
-  localparam int TAU_C3_W = TOWER_ET_W + 4;
   localparam int TAU_CLUSTER_W = TOWER_ET_W + 4;
   localparam int TAU_WINDOW_W = TOWER_ET_W + 6;
   localparam int TAU_ISO_W = TOWER_ET_W + 6;

@@ -11,14 +11,14 @@ package dct_window_pkg;
 
   // Cycles from a step to its candidates in the slot array, which is also the
   // distance from the last step to the hand-off strobe
-  localparam int RESULT_STAGES = 4;
+  localparam int RESULT_STAGES = WINDOW_STAGES;
 
   // Both finders start their steps in the cycle after this row group, so their
   // candidates are ready together. At CORE 16 the first tau step reads grid
   // row 8, the last row of group 2, and the e/gamma store of 12 rows leaves no
-  // later start.
+  // later start. The strobe cycle in dct_pkg comes from the same function.
   function automatic int first_step_group(input int core);
-    return (core == 16) ? 2 : 4;
+    return window_start_group(core);
   endfunction
 
   // Layer energies of a stored tower
