@@ -806,8 +806,10 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
       uint32_t command = value & 7u;
       if (command & (command - 1)) return error_response();
       bool commit_pending = commit_ != CommitState::kIdle;
+      // COMMIT and ROLLBACK see LOCKED as a read with the same access cycle returns it
+      bool locked = locked_ && transfer_access_ >= lock_cycle_ + kLockedAfterDecision;
       if (command == DCT_CFG_CTRL_COMMIT) {
-        if (commit_pending || bank_.rollback_pending || !locked_) return error_response();
+        if (commit_pending || bank_.rollback_pending || !locked) return error_response();
         // A scrub read that finds an uncorrectable shadow row with u from C to
         // W fails the commit before its walk. The model does not follow the
         // scrub pointer, so with W = C it cannot tell whether the phase 8 at
@@ -852,8 +854,6 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
         // A swap at P0_b is seen by a ROLLBACK with access cycle P0_b as
         // still pending, although the model has made it already.
         bool swapping = bank_.swapped_since_reset && transfer_access_ <= bank_.swap_phase0;
-        // LOCKED as a read with the same access cycle returns it
-        bool locked = locked_ && transfer_access_ >= lock_cycle_ + kLockedAfterDecision;
         if (!bank_.swapped_since_reset || bank_.dirty || commit_pending || bank_.rollback_pending || swapping ||
             port_held || !locked)
           return error_response();

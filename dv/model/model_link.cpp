@@ -213,18 +213,19 @@ void DctModel::decide_lock() {
   collecting_ = false;
   uint64_t unmasked = unmasked_lanes();
 
+  // A lane with several BC0 headers counts with its first one only, so a
+  // payload word that looks like a header ahead of the real one keeps the
+  // lane out of a window that holds only the real header.
+  std::array<int, kMaxLanes> first{};
+  for (int l = 0; l < lanes_count_; ++l) first[l] = collect_offsets_[l].empty() ? -1 : collect_offsets_[l].front();
+
   // window holding the most lanes, lowest start on a tie
   int best_window = 0;
   int best_count = -1;
   for (int w = 0; w <= 4; ++w) {
     int count = 0;
     for (int l = 0; l < lanes_count_; ++l) {
-      for (int offset : collect_offsets_[l]) {
-        if (offset >= w && offset <= w + 4) {
-          ++count;
-          break;
-        }
-      }
+      if (first[l] >= w && first[l] <= w + 4) ++count;
     }
     if (count > best_count) {
       best_count = count;
@@ -232,16 +233,9 @@ void DctModel::decide_lock() {
     }
   }
 
-  std::array<int, kMaxLanes> first{};
   bool every_lane = true;
   for (int l = 0; l < lanes_count_; ++l) {
-    first[l] = -1;
-    for (int offset : collect_offsets_[l]) {
-      if (offset >= best_window && offset <= best_window + 4) {
-        first[l] = offset;
-        break;
-      }
-    }
+    if (first[l] < best_window || first[l] > best_window + 4) first[l] = -1;
     if (((unmasked >> l) & 1u) && first[l] < 0) every_lane = false;
   }
 

@@ -897,6 +897,11 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
     int sram = -1, index = -1;
     codec::Status status = codec::Status::kClean;
     if (table) status = static_cast<codec::Status>(mon_table_row(addr, table_read_issue(true), sram, index));
+    // A write refused as active, draining or locked never reaches the table
+    // and reads nothing. Where the model follows the response, a SLVERR on an
+    // uncorrectable row may also be the refusal of the read itself.
+    ApbResult gate;
+    if (table) gate = shadow_write_check(addr_bank(addr), seen_slverr);
     uint64_t changed = config_changed_;
     bool clear_row = false;
     int clear_sram = -1, clear_index = -1;
@@ -905,10 +910,10 @@ ApbResult DctModel::apb_write(uint16_t addr, uint32_t data, uint8_t strb, int se
     bool refused = result.slverr_known ? result.slverr : seen_slverr > 0;
 
     if (table && sram >= 0) {
-      bool read = !refused || status == codec::Status::kUncorrectable;
-      if (read && status != codec::Status::kClean)
-        mon_memory_read(addr_table(addr), addr_bank(addr), kMonKindApb, status == codec::Status::kUncorrectable, access,
-                        edge, refused && !result.slverr_known);
+      bool uncorrectable = status == codec::Status::kUncorrectable;
+      bool maybe = gate.slverr && !gate.slverr_known && uncorrectable;
+      if ((!gate.slverr || maybe) && status != codec::Status::kClean)
+        mon_memory_read(addr_table(addr), addr_bank(addr), kMonKindApb, uncorrectable, access, edge, maybe);
       if (!refused) mon_row_written(sram, index, before(edge, kWriteReady));
     }
     if (addr == DCT_REG_TABLE_CLEAR && !refused) {

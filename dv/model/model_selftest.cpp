@@ -787,6 +787,9 @@ struct Bench {
   uint64_t start = 100;
   std::array<int, kMaxLanes> skew{};
   uint64_t dead_lanes = 0;
+  // a payload word that looks like a BC0 header, on one lane in one cycle
+  int fake_lane = -1;
+  uint64_t fake_cycle = 0;
   std::deque<ExpectedFrame> seen;
 
   explicit Bench(int core) : model(core, true) {}
@@ -810,6 +813,10 @@ struct Bench {
       for (int t = 0; t < 16; ++t) towers[t] = tower(x, l, t);
       in.valid |= uint64_t{1} << l;
       in.data[l] = lane_frame(l, static_cast<uint32_t>(x % orbit_len), towers)[offset % 9];
+    }
+    if (fake_lane >= 0 && cycle == fake_cycle) {
+      in.valid |= uint64_t{1} << fake_lane;
+      in.data[fake_lane] = (uint64_t{0xBC} << 56) | (uint64_t{1} << 55);
     }
     return in;
   }
@@ -1152,8 +1159,8 @@ void test_meetings() {
 // collection that locks, whatever window the lock takes. A ROLLBACK with
 // access H + 11 finds the block unlocked and one with access H + 12 is
 // accepted and swaps at the BC0 crossing of orbit ORBIT_PRESET + 1.
-void test_lock_rise(bool forced) {
-  std::string tag = forced ? "lock rise with FORCE_LOCK: " : "lock rise: ";
+void test_lock_rise(bool forced, bool commit) {
+  std::string tag = std::string(forced ? "lock rise with FORCE_LOCK: " : "lock rise: ") + (commit ? "COMMIT, " : "");
   Bench bench(8);
   bench.model.set_phase0_offset(3);
   // the fullest window starts at offset 2 when lane 0 comes first
@@ -1186,6 +1193,22 @@ void test_lock_rise(bool forced) {
     bench.model.apb_access(access);
     return bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_ROLLBACK);
   };
+
+  // COMMIT sees LOCKED in the same way
+  if (commit) {
+    bench.write(DCT_REG_PARAM(1 - shadow) + DCT_PAR_EPOCH, 0x45);
+    auto commit_at = [&](uint64_t access) {
+      bench.run(static_cast<int>(access + 2 - bench.cycle));
+      bench.model.apb_access(access);
+      return bench.write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT);
+    };
+    ApbResult refused = commit_at(h + 11);
+    check(refused.slverr && refused.slverr_known, tag + "COMMIT with access H + 11 refused");
+    ApbResult accepted = commit_at(h + 12);
+    check(!accepted.slverr && accepted.slverr_known, tag + "COMMIT with access H + 12 accepted");
+    check(bench.status() & DCT_CFG_STATUS_BUSY, tag + "BUSY after the COMMIT");
+    return;
+  }
   ApbResult early = rollback_at(h + 10);
   ApbResult before = rollback_at(h + 11);
   check(early.slverr && early.slverr_known && before.slverr && before.slverr_known,
@@ -1201,6 +1224,26 @@ void test_lock_rise(bool forced) {
   check(swap == h + 14 + window + 9 * bench.orbit_len,
         tag + "swap at the BC0 crossing of orbit ORBIT_PRESET + 1, P0 " + std::to_string(swap));
   check(bench.orbit() == 0x41, tag + "orbit ORBIT_PRESET + 1");
+}
+
+// A lane counts with its first BC0 header of the collection. A payload word
+// that looks like a header five cycles ahead of the real ones opens the
+// collection, and its lane then falls outside the window of every other lane,
+// so the event is discarded and the next BC0 crossing locks.
+void test_lock_first_header() {
+  Bench bench(8);
+  bench.fake_lane = 3;
+  bench.fake_cycle = bench.start - 5;
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(static_cast<int>(bench.start + 20 - bench.cycle));
+  check(!bench.model.locked(), "first header: event with an early header on one lane discarded");
+  uint64_t next = bench.start + 9 * bench.orbit_len;
+  bench.run(static_cast<int>(next + 7 - bench.cycle));
+  check(!bench.model.locked(), "first header: no lock before the next collection ends");
+  bench.run(2);
+  check(bench.model.locked() && bench.model.lane_aligned() == 0xFFFF,
+        "first header: the next BC0 crossing locks with every lane");
 }
 
 void test_lock() {
@@ -1281,6 +1324,30 @@ void test_repair_and_scrub() {
   check(DCT_CFG_STATUS_RESULT(bench.status()) == DCT_RESULT_UE, "scrub: RESULT UE after resolution");
 }
 
+// A table write refused before it reaches the table reads nothing, so an
+// uncorrectable row of the active bank is not counted. The same write to a
+// shadow row reads it, returns SLVERR and counts it.
+void test_refused_write_reads_nothing() {
+  Bench bench(8);
+  bench.run(20);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.run(300);
+  for (int bank : {bench.model.active_bank(), 1 - bench.model.active_bank()}) {
+    bool shadow = bank != bench.model.active_bank();
+    std::string tag = shadow ? "refused write, shadow: " : "refused write, active: ";
+    int sram, index;
+    bench.model.table_location(1, bank, 1, sram, index);
+    // two symbols and the single bit between them
+    for (int bit = 7; bit < 10; ++bit) bench.model.flip(sram, index, bit);
+    bench.run(20);
+    check(bench.write(static_cast<uint16_t>(DCT_WIN_JET(bank) + 32 + 4), 0x1234).slverr, tag + "SLVERR");
+    bench.run(20);
+    MonRange ue = bench.model.mon_counter(kMonMemUe + mon_mem_index(1, bank, kMonKindApb));
+    uint64_t expected = shadow ? 1 : 0;
+    check(ue.low == expected && ue.high == expected, tag + "MEM_UE of the APB kind " + std::to_string(expected));
+  }
+}
+
 // A scrub read between a row's write by a bank clear and the clear's pready
 // must not find the upset that the write removed
 void test_monitor_clear_timing() {
@@ -1346,10 +1413,13 @@ int main(int argc, char** argv) {
   test_walk_example(16, true);
   test_meetings();
   test_lock();
-  test_lock_rise(false);
-  test_lock_rise(true);
+  test_lock_rise(false, false);
+  test_lock_rise(true, false);
+  test_lock_rise(false, true);
+  test_lock_first_header();
   test_repair_and_scrub();
   test_monitor_clear_timing();
+  test_refused_write_reads_nothing();
   std::printf("model self-test: %d checks, %d failures\n", checks, failures);
   return failures == 0 ? 0 : 1;
 }
