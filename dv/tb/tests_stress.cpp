@@ -28,6 +28,7 @@ class StimulusLog {
   explicit StimulusLog(Bench& bench) : bench_(bench) {}
   void add(const std::string& text) {
     entries_.emplace_back(bench_.cycle(), text);
+    if (bench_.options().verbose) std::printf("cycle %" PRIu64 ": %s\n", bench_.cycle(), text.c_str());
     while (entries_.size() > kLogDepth) entries_.pop_front();
   }
   void check() {
