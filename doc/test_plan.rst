@@ -198,8 +198,8 @@ PARAM words and commits write the three tau words too, a fixed mix of
 actions no longer reached every kind on every seed, so the stimulus steers
 itself. Both banks get random tables after bring-up and after each reset. A
 commit after two failed ones in a row takes the right checksum and a target
-three or more orbits ahead, and a commit after three with far targets takes
-one one or two orbits ahead. A capture is played back before the next ARM.
+three or more orbits ahead, and after three commits with far targets the
+next one takes a target one or two orbits ahead. A capture is played back before the next ARM.
 In the wide run every third commit meets an uncorrectable shadow row, the
 rows of a UE result are cleared before the next commit, and a shadow row
 that stays uncorrectable while it waits for a write-back is cleared and the
