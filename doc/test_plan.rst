@@ -188,6 +188,25 @@ walk read it while the walk has met no other one, a row that a queued
 write-back may restore in the shadow of a running walk, and 3-bit upsets
 outside the timed CAL rows while a MEM_UE trigger waits.
 
+Both stress tests end by checking that the run reached every kind of
+stimulus it is meant to check: a swap, a failed commit, an upset, both
+resets, a capture, a playback, an ORBIT_LEN write and a commit whose target
+is one or two orbits ahead, and in ``top_stress_wide`` also a second upset on
+a row and a commit of a shadow with an uncorrectable row. A run that misses
+one fails, even when every frame matched. Because the walk now covers all 12
+PARAM words and commits write the three tau words too, a fixed mix of
+actions no longer reached every kind on every seed, so the stimulus steers
+itself. Both banks get random tables after bring-up and after each reset. A
+commit after two failed ones in a row takes the right checksum and a target
+three or more orbits ahead, and after three commits with far targets the
+next one takes a target one or two orbits ahead. A capture is played back before the next ARM.
+In the wide run every third commit meets an uncorrectable shadow row, the
+rows of a UE result are cleared before the next commit, and a shadow row
+that stays uncorrectable while it waits for a write-back is cleared and the
+commit it held back is tried again in the next round. With ``+verbose`` the
+test prints every action as it happens, and on an error it prints the last
+24 actions.
+
 The monitor tests run on the full, lite and CORE 8 builds with the seeds of
 ``dv/tests.list`` (``mon_irq``, ``mon_commit``, ``mon_slverr``, ``mon_reset``,
 ``mon_scrub`` and ``mon_writeback`` not at CORE 8), and every one of them
@@ -720,8 +739,10 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        rows that wait for their write-back (some left uncorrectable until it
        comes), and commits of a shadow that holds an uncorrectable row. The
        test prints how many of each it placed and fails when a run has no
-       second upset or no such commit
-     - seed 4, see the known issues of the README
+       second upset or no such commit. Seeds 21 and 29 are the runs that
+       found the model's count of a refused table write and its lock on a
+       lane's later BC0 header
+     - none
      - CORE 8
    * - ``top_spy_stop_last``
      - STOP with access cycle ``R_L + 2`` to ``R_L + 8`` of the only played
@@ -1033,20 +1054,29 @@ The drain cannot span a relock in a test. A relock waits for the next BC0
 event, at least 16 crossings after the swap crossing, so every drain that a
 resync interrupts has ended before the block locks again.
 
-The interface specification now gives the cycle in which LINK_STATUS.LOCKED
-rises (Lock), but the model still follows the design's response to a
-ROLLBACK from the last cycles of a lock collection to four cycles after its
-own lock decision, and ``top_rollback_before_lock`` checks that response
-against LOCKED as read in the same cycle of another relock. In the design
-LOCKED first reads 1 two cycles before the phase 0 of the lock crossing, as
-the specification states for a window at offset 0.
+The model decides the lock and unlock windows of the shadow from the
+specification and no longer takes them from the design. A COMMIT or
+ROLLBACK sees LOCKED as a read of LINK_STATUS with the same access cycle
+would, from ``H + 12`` after the first BC0 header H of the collection that
+locks (Link ingest, Lock). A failed commit or rollback unlocks the shadow in
+the first cycle of its new RESULT (Configuration, Commit), so a shadow
+write with its access cycle in the cycle of the failure, Q for a MISMATCH,
+returns SLVERR even when its ``pready`` comes later, and one in the next cycle
+is accepted. The model self-test checks COMMIT and ROLLBACK with access
+``H + 10`` to ``H + 12`` and the writes at Q and ``Q + 1``.
+``top_rollback_before_lock`` measures the cycle L in which LOCKED rises in
+three relocks and sends a ROLLBACK in ``L - 1`` to ``L + 1``, and the stress
+tests meet both windows at random. The model still follows the design's
+response in one place, a shadow write while the scrubber may have failed a
+commit, because it does not follow the scrub pointer.
 
-Two more meetings are not checked at their boundary. Reads of BCN, ORBIT,
-LINK_STATUS and the LANE_ALIGNED registers meet the phase 0 or the lane event
-that changes them, and the specification does not say which cycle's state
-they return. The model leaves BCN and ORBIT open for a cycle either side of
-a phase 0 and the link registers for 16 cycles either side of a change, so no
-test checks them there. The same holds for a LANE_MASK write
+Two more meetings are not checked at their boundary. Reads of BCN, ORBIT
+and the LANE_ALIGNED registers meet the phase 0 or the lane event that
+changes them, and the specification does not say which cycle's state they
+return. It now gives the cycle for LINK_STATUS.LOCKED, but the model has
+not taken that up for reads. It leaves BCN and ORBIT open for a cycle either
+side of a phase 0 and the link registers for 16 cycles either side of a
+change, so no test checks them there. The same holds for a LANE_MASK write
 near the phase 8 that samples it, where the specification allows either
 crossing but the model knows only one, so the tests keep such writes in
 mid-crossing.
@@ -1684,20 +1714,31 @@ The drain cannot span a relock in a test. A relock waits for the next BC0
 event, at least 16 crossings after the swap crossing, so every drain that a
 resync interrupts has ended before the block locks again.
 
-The cycle in which LINK_STATUS.LOCKED rises after a lock event is not given,
-so the model follows the design's response to a ROLLBACK from the last
-cycles of a lock collection to four cycles after its own lock decision, and
-``top_rollback_before_lock`` checks that response against LOCKED as read in
-the same cycle of another relock. In the design LOCKED first reads 1 two
-cycles before the phase 0 of the lock crossing.
+After that run the model was changed to decide ROLLBACK at a lock and
+shadow writes after a failed commit from the specification, and the stress
+tests were changed to write all 12 PARAM words and to reach every kind of
+stimulus on every seed. The 106 entries that these changes touch (every
+stress, commit, rollback, drain, contend, monitor, spy, link and lane entry
+on the four testbenches, and the two ``mon_unit`` entries) were then run
+with two jobs, and all passed, ``top_stress_wide_s4`` included, so it is no
+longer a known issue. Two more seeds of ``top_stress_wide`` failed on the model: at seed 21
+it counted an uncorrectable row for a table write refused before it reached
+the table, and at seed 29 it locked an orbit before the design because it
+counted a lane by a later BC0 header when a payload word that looked like a
+header came first. Both were fixed in the model, and both seeds are now
+entries of the list (about 10 s of CPU time each). The 153 top-level entries
+of the list and the model self-test were then run again on the fixed model
+with two jobs (1,390 s, 2,550 s of CPU time), and all 154 passed. All
+389,597 frames matched the model, and the latency was exactly 72 cycles on
+every frame of every entry.
 
-Two more meetings are not checked at their boundary. Reads of BCN, ORBIT,
-LINK_STATUS and the LANE_ALIGNED registers meet the phase 0 or the lane event
-that changes them, and the specification does not say which cycle's state
-they return. The model leaves BCN and ORBIT open for a cycle either side of
-a phase 0 and the link registers for 16 cycles either side of a change, so no
-test checks them there. The same holds for a LANE_MASK write
+Two more meetings are not checked at their boundary. Reads of BCN, ORBIT
+and the LANE_ALIGNED registers meet the phase 0 or the lane event that
+changes them, and the specification does not say which cycle's state they
+return. It now gives the cycle for LINK_STATUS.LOCKED, but the model has
+not taken that up for reads. It leaves BCN and ORBIT open for a cycle either
+side of a phase 0 and the link registers for 16 cycles either side of a
+change, so no test checks them there. The same holds for a LANE_MASK write
 near the phase 8 that samples it, where the specification allows either
 crossing but the model knows only one, so the tests keep such writes in
 mid-crossing.
-

@@ -794,7 +794,7 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
       uint32_t command = value & 7u;
       if (command & (command - 1)) return error_response();
       bool commit_pending = commit_ != CommitState::kIdle;
-      // LOCKED as a read with the same access cycle returns it
+      // COMMIT and ROLLBACK see LOCKED as a read with the same access cycle returns it
       bool locked = locked_ && transfer_access_ >= lock_cycle_ + kLockedAfterDecision;
       if (command == DCT_CFG_CTRL_COMMIT) {
         if (commit_pending || bank_.rollback_pending || !locked) return error_response();
