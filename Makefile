@@ -116,15 +116,16 @@ build/test-unit/%/Vtb: FORCE
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_FLAGS_$*) -Mdir $(@D) --prefix Vtb -o Vtb \
 	  -f dv/unit/$*/tb.f > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# A binary that failed to build makes its tests fail in the runner, so the
-# summary still covers the whole manifest. The builds overlap because each
-# spends minutes in a single Verilator process. Every top-level test writes its
-# coverage data for make coverage, and the old data goes first so that a report
-# never mixes two runs.
+# The runner builds every binary that the manifest names, one make call each,
+# and starts the tests of a binary as soon as it is built, so tests fill the
+# cores while the single-threaded Verilator runs of other builds go on. A
+# binary that failed to build makes its tests fail, so the summary still covers
+# the whole manifest. Every top-level test writes its coverage data for make
+# coverage, and the old data goes first so that a report never mixes two runs.
 test:
-	-@$(MAKE) --no-print-directory -k -j$(TB_PARALLEL) test-bins
 	@rm -rf $(COVERAGE_DIR)/data
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test \
+	  --build "$(MAKE) --no-print-directory -s JOBS=$(JOBS)" \
 	  --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
 
 # Formal proofs

@@ -2,7 +2,6 @@
 """Run the tests named in a manifest and print one summary line."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import signal
@@ -13,7 +12,10 @@ import time
 from pathlib import Path
 
 DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 2400
+MAX_BUILDS = 3
 TESTBENCH = re.compile(r"build/tb-\w+/Vdct_tb")
+BINARY = re.compile(r"build/(?:tb-\w+/Vdct_tb|test-unit/[\w/]+/V\w+)")
 COSTS = Path(__file__).resolve().parents[1] / "test_costs.tsv"
 
 
@@ -74,28 +76,101 @@ def wait_with_usage(process, timeout):
     return (None if timed_out.is_set() else process.returncode), cpu
 
 
-def run_test(test, log_dir):
+def run_command(command, log_path, timeout):
     """Returns (passed, reason, log path, wall seconds, CPU seconds)."""
-    log_path = log_dir / f"{test['name']}.log"
     start = time.monotonic()
     with open(log_path, "w") as log:
-        log.write(f"$ {test['command']}\n")
+        log.write(f"$ {command}\n")
         log.flush()
         try:
-            process = subprocess.Popen(["bash", "-c", test["command"]], stdout=log,
+            process = subprocess.Popen(["bash", "-c", command], stdout=log,
                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                        start_new_session=True)
         except OSError as error:
             return False, f"cannot start ({error})", log_path, 0.0, 0.0
-        code, cpu = wait_with_usage(process, test["timeout"])
+        code, cpu = wait_with_usage(process, timeout)
     elapsed = time.monotonic() - start
     if code is None:
-        return False, f"timed out after {test['timeout']} s", log_path, elapsed, cpu
+        return False, f"timed out after {timeout} s", log_path, elapsed, cpu
     if code < 0:
         return False, f"killed by signal {-code}", log_path, elapsed, cpu
     if code != 0:
         return False, f"exit code {code}", log_path, elapsed, cpu
     return True, "", log_path, elapsed, cpu
+
+
+def run_test(test, log_dir):
+    return run_command(test["command"], log_dir / f"{test['name']}.log", test["timeout"])
+
+
+def run_all(tests, order, costs, build, jobs, log_dir):
+    """Results of the tests and of the builds of the binaries that they run, if a build command is given.
+
+    A free worker takes the next build, those whose tests cost most first, and
+    otherwise the longest test whose binaries are built. At most three builds
+    run at once, because each one compiles with JOBS processes of its own."""
+    needs = [sorted(set(BINARY.findall(test["command"]))) if build else [] for test in tests]
+    weight = {}
+    for index, binaries in enumerate(needs):
+        for binary in binaries:
+            weight[binary] = weight.get(binary, 0.0) + costs(index)
+    pending_builds = sorted(weight, key=lambda binary: -weight[binary])
+    pending_tests = list(order)
+    building = [0]
+    built = {}
+    build_results = {}
+    results = [None] * len(tests)
+    condition = threading.Condition()
+    build_dir = log_dir / "builds"
+    if pending_builds:
+        build_dir.mkdir(parents=True, exist_ok=True)
+
+    def take():
+        if pending_builds and building[0] < min(jobs, MAX_BUILDS):
+            building[0] += 1
+            return "build", pending_builds.pop(0)
+        for position, index in enumerate(pending_tests):
+            if all(binary in built for binary in needs[index]):
+                return "test", pending_tests.pop(position)
+        return None
+
+    def worker():
+        while True:
+            with condition:
+                item = take()
+                while item is None:
+                    if not pending_tests:
+                        return
+                    condition.wait()
+                    item = take()
+            kind, key = item
+            if kind == "build":
+                log_path = build_dir / (key.replace("/", "_") + ".log")
+                result = run_command(f"{build} {key}", log_path, BUILD_TIMEOUT)
+                with condition:
+                    building[0] -= 1
+                    build_results[key] = result
+                    built[key] = result[0]
+                    condition.notify_all()
+                continue
+            failed = [binary for binary in needs[key] if not built[binary]]
+            if failed:
+                log_path = log_dir / f"{tests[key]['name']}.log"
+                reason = f"{failed[0]} did not build, log: {build_results[failed[0]][2]}"
+                log_path.write_text(f"$ {tests[key]['command']}\n{reason}\n")
+                result = (False, reason, log_path, 0.0, 0.0)
+            else:
+                result = run_test(tests[key], log_dir)
+            with condition:
+                results[key] = result
+                condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results, build_results
 
 
 def read_costs(path):
@@ -142,6 +217,8 @@ def main():
     parser.add_argument("--costs", default=str(COSTS),
                         help="CPU seconds of each entry from an earlier run, to start the longest first")
     parser.add_argument("--write-costs", help="write the CPU seconds of each entry of this run here")
+    parser.add_argument("--build", help="command that builds a binary named after it, for every binary that "
+                                        "the entries run, so that the tests of a binary start once it is built")
     args = parser.parse_args()
 
     try:
@@ -172,19 +249,29 @@ def main():
     # so it counts as the longest.
     costs = read_costs(Path(args.costs))
     longest = max(costs.values(), default=0.0)
-    order = sorted(range(len(tests)), key=lambda index: -costs.get(tests[index]["name"], longest + 1))
+
+    def cost(index):
+        return costs.get(tests[index]["name"], longest + 1)
+
+    order = sorted(range(len(tests)), key=lambda index: -cost(index))
 
     log_dir = Path(args.log_dir)
     log_dir.mkdir(parents=True, exist_ok=True)
     started = time.time()
     start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {index: pool.submit(run_test, tests[index], log_dir) for index in order}
-        results = [futures[index].result() for index in range(len(tests))]
+    results, build_results = run_all(tests, order, cost, args.build, args.jobs, log_dir)
     elapsed_all = time.monotonic() - start
     write_results(log_dir / "results.tsv", started, tests, results)
     if args.write_costs:
         write_costs(args.write_costs, tests, results)
+
+    for binary, (ok, reason, log_path, elapsed, cpu) in build_results.items():
+        if ok:
+            print(f"BUILD {binary}  {elapsed:.1f} s, CPU {cpu:.1f} s")
+            continue
+        print(f"FAIL  {binary}  {reason} ({elapsed:.1f} s, CPU {cpu:.1f} s)  log: {log_path}")
+        for line in Path(log_path).read_text(errors="replace").splitlines()[-20:]:
+            print(f"      {line}")
 
     passed = failed = known_failing = 0
     for test, (ok, reason, log_path, elapsed, cpu) in zip(tests, results):
@@ -201,7 +288,9 @@ def main():
             print(f"FAIL  {test['name']}  {reason} ({elapsed:.1f} s, CPU {cpu:.1f} s)  log: {log_path}")
 
     cpu_all = sum(result[4] for result in results)
-    print(f"time: {elapsed_all:.0f} s, CPU {cpu_all:.0f} s in {len(tests)} entries on {max(1, args.jobs)} jobs")
+    cpu_builds = sum(result[4] for result in build_results.values())
+    builds = f" and {len(build_results)} builds (CPU {cpu_builds:.0f} s)" if build_results else ""
+    print(f"time: {elapsed_all:.0f} s, CPU {cpu_all:.0f} s in {len(tests)} entries{builds} on {max(1, args.jobs)} jobs")
     print(f"known issues: {known_failing} failing as listed in README")
     print(f"test: {passed} passed, {failed} failed")
     return 1 if failed else 0
