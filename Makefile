@@ -56,11 +56,13 @@ YOSYS ?= yosys
 .PHONY: all lint elab test test-bins clean FORCE
 all: lint elab test
 
-# Lint. The builds lint side by side, and statement reordering is off because
-# Verilator runs its whole pipeline even for --lint-only and that optimization
-# took half of the run without reporting anything.
+# Lint. The builds lint side by side, the Verilator runs first because they
+# take longest, and statement reordering is off because Verilator runs its
+# whole pipeline even for --lint-only and that optimization took half of the
+# run without reporting anything.
 lint:
-	@$(MAKE) --no-print-directory -j2 $(addprefix lint-,$(SELECTED_BUILDS))
+	@$(MAKE) --no-print-directory -j2 $(addprefix lint-verilator-,$(SELECTED_BUILDS)) \
+	  $(addprefix lint-,$(SELECTED_BUILDS))
 
 lint-%: lint-verilator-% lint-slang-%
 	@echo "lint $*: passed"
@@ -78,8 +80,10 @@ lint-slang-%: FORCE
 	  -f rtl/lint/slang.f -f $(FILELIST_$*) -f $(CHECKLIST_$*) \
 	  2>&1 | tee build/lint-$*/slang.log
 
-# Elaboration
-elab: $(addprefix elab-,$(SELECTED_BUILDS))
+# Elaboration. Each build runs in one Yosys process of about 1.4 GB, so two
+# run side by side.
+elab:
+	@$(MAKE) --no-print-directory -j$(if $(filter 1,$(JOBS)),1,2) $(addprefix elab-,$(SELECTED_BUILDS))
 
 elab-%: FORCE
 	@mkdir -p build/elab-$*
