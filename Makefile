@@ -126,11 +126,14 @@ build/test-unit/%/Vtb: FORCE
 # binary that failed to build makes its tests fail, so the summary still covers
 # the whole manifest. Every top-level test writes its coverage data for make
 # coverage, and the old data goes first so that a report never mixes two runs.
+# The build command goes through a variable so that make -n does not take the
+# runner for a recursive make and run it.
+TEST_BUILD = $(MAKE) --no-print-directory -s JOBS=$(JOBS)
+
 test:
 	@rm -rf $(COVERAGE_DIR)/data
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test \
-	  --build "$(MAKE) --no-print-directory -s JOBS=$(JOBS)" \
-	  --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
+	  --build "$(TEST_BUILD)" --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
 
 # Formal proofs
 .PHONY: formal
