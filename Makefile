@@ -56,11 +56,13 @@ YOSYS ?= yosys
 .PHONY: all lint elab test test-bins clean FORCE
 all: lint elab test
 
-# Lint. The builds lint side by side, and statement reordering is off because
-# Verilator runs its whole pipeline even for --lint-only and that optimization
-# took half of the run without reporting anything.
+# Lint. The builds lint side by side, the Verilator runs first because they
+# take longest, and statement reordering is off because Verilator runs its
+# whole pipeline even for --lint-only and that optimization took half of the
+# run without reporting anything.
 lint:
-	@$(MAKE) --no-print-directory -j2 $(addprefix lint-,$(SELECTED_BUILDS))
+	@$(MAKE) --no-print-directory -j2 $(addprefix lint-verilator-,$(SELECTED_BUILDS)) \
+	  $(addprefix lint-,$(SELECTED_BUILDS))
 
 lint-%: lint-verilator-% lint-slang-%
 	@echo "lint $*: passed"
@@ -78,8 +80,10 @@ lint-slang-%: FORCE
 	  -f rtl/lint/slang.f -f $(FILELIST_$*) -f $(CHECKLIST_$*) \
 	  2>&1 | tee build/lint-$*/slang.log
 
-# Elaboration
-elab: $(addprefix elab-,$(SELECTED_BUILDS))
+# Elaboration. Each build runs in one Yosys process of about 1.4 GB, so two
+# run side by side.
+elab:
+	@$(MAKE) --no-print-directory -j$(if $(filter 1,$(JOBS)),1,2) $(addprefix elab-,$(SELECTED_BUILDS))
 
 elab-%: FORCE
 	@mkdir -p build/elab-$*
@@ -116,16 +120,20 @@ build/test-unit/%/Vtb: FORCE
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(UNIT_FLAGS_$*) -Mdir $(@D) --prefix Vtb -o Vtb \
 	  -f dv/unit/$*/tb.f > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# A binary that failed to build makes its tests fail in the runner, so the
-# summary still covers the whole manifest. The builds overlap because each
-# spends minutes in a single Verilator process. Every top-level test writes its
-# coverage data for make coverage, and the old data goes first so that a report
-# never mixes two runs.
+# The runner builds every binary that the manifest names, one make call each,
+# and starts the tests of a binary as soon as it is built, so tests fill the
+# cores while the single-threaded Verilator runs of other builds go on. A
+# binary that failed to build makes its tests fail, so the summary still covers
+# the whole manifest. Every top-level test writes its coverage data for make
+# coverage, and the old data goes first so that a report never mixes two runs.
+# The build command goes through a variable so that make -n does not take the
+# runner for a recursive make and run it.
+TEST_BUILD = $(MAKE) --no-print-directory -s JOBS=$(JOBS)
+
 test:
-	-@$(MAKE) --no-print-directory -k -j$(TB_PARALLEL) test-bins
 	@rm -rf $(COVERAGE_DIR)/data
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --log-dir build/test \
-	  --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
+	  --build "$(TEST_BUILD)" --coverage-dir $(COVERAGE_DIR)/data dv/tests.list
 
 # Formal proofs
 .PHONY: formal
