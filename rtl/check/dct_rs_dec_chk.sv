@@ -146,7 +146,7 @@ module dct_rs_dec_chk
   logic [ROW_WIDTH-1:0] payload_s0;
 
   always_comb begin
-    rule_s0 = decode_rule(mem_dec_row_s0);
+    rule_s0 = mem_dec_valid_s0 ? decode_rule(mem_dec_row_s0) : '0;
     payload_s0 = '0;
     payload_s0[PayloadWidth-1:0] = mem_dec_row_s0[PayloadWidth-1:0];
   end
