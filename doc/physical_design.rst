@@ -329,15 +329,15 @@ commit 2e46728.
      - not laid out
    * - ``dct_egm_store`` (the two middle slices, ``dct_row_store``)
      - 8,278
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +323.3
+     - +778.3
+     - +65.0
+     - +36.8
+     - 0
+     - 0
+     - 1 h 07 min
+     - 2.9
+     - pass
    * - ``dct_egm_store_first`` (laid out as ``dct_egm_store`` before the shared row store, 6,618 cells now)
      - 7,430
      - +300.7
