@@ -237,9 +237,10 @@ of the step reach their slots four cycles later.
        3 x 5 footprint with TAU_SEED_THR of the crossing's bank
    * - s2
      - + 2
-     - W from seven column sums, ``C3 + N`` and ``C3 + S`` side by side,
-       and ``N >= S`` picking C, with TAU_ISO_FLOOR and ``128 +
-       TAU_ISO_RATIO`` registered from the bank tag
+     - the seed's inputs picked in every 2 x 2 block, W from seven column
+       sums, ``C3 + N`` and ``C3 + S`` side by side, and ``N >= S`` picking
+       C, with TAU_ISO_FLOOR and ``128 + TAU_ISO_RATIO`` registered from the
+       bank tag
    * - s3
      - + 3
      - ``W - C`` against the floor, the ratio test, and ET saturated at
@@ -255,6 +256,11 @@ The ratio test ``I * 128 <= C * TAU_ISO_RATIO`` is evaluated as
 registered C and W and does not wait for the subtraction, and the floor test
 subtracts beside it. The stage is in ``dct_tau_cand`` and is timed with the
 rest of dct_tau by ``make synth`` (Physical design, Synthesis).
+
+Because a 2 x 2 block holds at most one seed, stages 2 and 3 run one datapath
+per block (eight in a step at CORE 16, four at CORE 8) on the inputs of its
+seed, picked by an AND-OR select ahead of the adders. Every tower of the block
+gets the block's result, and only the tower's own seed flag makes it valid.
 
 The store keeps the tower total of grid rows 1 to GRID-2, the rows that a
 7 x 7 window around a core tower can reach. Only the core columns keep a flag,

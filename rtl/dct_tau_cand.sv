@@ -1,9 +1,11 @@
-// Stages 2 and 3 of the tau finder. Stage 2 adds the column sums of stage 1
-// into the 7x7 window sum W and the cluster C around every core tower, forming
+// Stages 2 and 3 of the tau finder. A 2x2 block of the core holds at most one
+// seed, so stage 2 picks that seed's inputs among the block's towers in the
+// step's rows and adds them into the 7x7 window sum W and the cluster C, forming
 // C with the N and with the S strip side by side and keeping the larger strip's
-// (N on a tie). Stage 3 applies the isolation test with the parameters of the
-// crossing's bank and saturates ET. The ratio test I * 128 <= C * ratio is
-// taken as W * 128 <= C * (128 + ratio), so it does not wait for I = W - C.
+// (N on a tie). Stage 3 applies the isolation test of the block with the
+// parameters of the crossing's bank and saturates ET. The ratio test
+// I * 128 <= C * ratio is taken as W * 128 <= C * (128 + ratio), so it does not
+// wait for I = W - C.
 
 module dct_tau_cand
   import dct_pkg::*;
@@ -52,8 +54,17 @@ module dct_tau_cand
   assign step_index_s1 = column_cand_step_s1;
   assign step_tag_s1 = column_cand_tag_s1;
 
-  // Stage 2: window sum, cluster and side
-  dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] window_s2;
+  // Stage 2: seed select, window sum, cluster and side of every block
+  localparam int BLOCKS = CORE / 2;
+  localparam int BLOCK_COLS = 2;
+
+  logic [BLOCKS-1:0][TAU_ISO_SPAN-1:0][TAU_COLUMN7_W-1:0] block_column7_s1;
+  logic [BLOCKS-1:0][TAU_ETA_SPAN-1:0][TAU_COLUMN3_W-1:0] block_column3_s1;
+  logic [BLOCKS-1:0][TAU_STRIP_W-1:0] block_north_s1;
+  logic [BLOCKS-1:0][TAU_STRIP_W-1:0] block_south_s1;
+  logic [BLOCKS-1:0] block_seed_s1;
+  dct_tau_sums_t [BLOCKS-1:0] block_sums_s2;
+  logic [ROWS_PER_STEP-1:0][CORE-1:0] seed_s2;
   logic step_valid_s2;
   logic [STEP_W-1:0] step_index_s2;
   logic [TAU_SCALE_W-1:0] iso_scale_s2;
@@ -80,18 +91,43 @@ module dct_tau_cand
     end
   end
 
+  // The select ORs together the inputs of the seeds in a block, which is exact
+  // because the seed test leaves at most one, and gives all zeros without one.
+  // It costs an AND-OR level ahead of the adders, not ahead of the multiply.
+  always_comb begin
+    block_column7_s1 = '0;
+    block_column3_s1 = '0;
+    block_north_s1 = '0;
+    block_south_s1 = '0;
+    block_seed_s1 = '0;
+    for (int block = 0; block < BLOCKS; block++) begin
+      for (int row = 0; row < ROWS_PER_STEP; row++) begin
+        for (int offset = 0; offset < BLOCK_COLS; offset++) begin
+          if (seed_s1[row][BLOCK_COLS*block+offset]) begin
+            block_column7_s1[block] = block_column7_s1[block] |
+                column7_s1[row][BLOCK_COLS*block+offset+:TAU_ISO_SPAN];
+            block_column3_s1[block] = block_column3_s1[block] |
+                column3_s1[row][BLOCK_COLS*block+offset+:TAU_ETA_SPAN];
+            block_north_s1[block] = block_north_s1[block] | north_s1[row][BLOCK_COLS*block+offset];
+            block_south_s1[block] = block_south_s1[block] | south_s1[row][BLOCK_COLS*block+offset];
+            block_seed_s1[block] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_valid_s1) begin
-      for (int row = 0; row < ROWS_PER_STEP; row++) begin
-        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
-          window_s2[row][core_eta] <= window_sum(
-              column7_s1[row][core_eta+:TAU_ISO_SPAN],
-              column3_s1[row][core_eta+:TAU_ETA_SPAN],
-              north_s1[row][core_eta],
-              south_s1[row][core_eta],
-              seed_s1[row][core_eta]
-          );
-        end
+      seed_s2 <= seed_s1;
+      for (int block = 0; block < BLOCKS; block++) begin
+        block_sums_s2[block] <= window_sum(
+            block_column7_s1[block],
+            block_column3_s1[block],
+            block_north_s1[block],
+            block_south_s1[block],
+            block_seed_s1[block]
+        );
       end
     end
   end
@@ -116,8 +152,9 @@ module dct_tau_cand
     return result;
   endfunction
 
-  // Stage 3: isolation and ET
-  dct_tau_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cand_s3;
+  // Stage 3: isolation and ET of every block
+  dct_tau_result_t [BLOCKS-1:0] block_cand_s3;
+  logic [ROWS_PER_STEP-1:0][CORE-1:0] seed_s3;
   logic step_valid_s3;
   logic [STEP_W-1:0] step_index_s3;
 
@@ -135,10 +172,9 @@ module dct_tau_cand
 
   always_ff @(posedge clk) begin
     if (step_valid_s2) begin
-      for (int row = 0; row < ROWS_PER_STEP; row++) begin
-        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
-          cand_s3[row][core_eta] <= candidate(window_s2[row][core_eta], iso_scale_s2, iso_floor_s2);
-        end
+      seed_s3 <= seed_s2;
+      for (int block = 0; block < BLOCKS; block++) begin
+        block_cand_s3[block] <= candidate(block_sums_s2[block], iso_scale_s2, iso_floor_s2);
       end
     end
   end
@@ -160,7 +196,17 @@ module dct_tau_cand
     return result;
   endfunction
 
-  assign cand_tau_cands_s3 = cand_s3;
+  // Every tower of a block carries the block's fields, and only its own seed
+  // makes it valid. The fields of a tower without a seed mean nothing.
+  always_comb begin
+    for (int row = 0; row < ROWS_PER_STEP; row++) begin
+      for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+        cand_tau_cands_s3[row][core_eta] = block_cand_s3[core_eta/BLOCK_COLS];
+        cand_tau_cands_s3[row][core_eta].valid = seed_s3[row][core_eta];
+      end
+    end
+  end
+
   assign cand_tau_valid_s3 = step_valid_s3;
   assign cand_tau_step_s3  = step_index_s3;
 

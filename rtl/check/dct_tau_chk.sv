@@ -11,6 +11,7 @@ module dct_tau_chk
     localparam int ROWS_PER_STEP = CORE / 8,
     localparam int WINDOW_ROWS = ROWS_PER_STEP + 2 * TAU_ISO_REACH,
     localparam int WINDOW_COLS = CORE + 2 * TAU_ISO_REACH,
+    localparam int CLUSTER_COLS = CORE + 2 * TAU_ETA_REACH,
     localparam int TAU_SLOTS = CORE * CORE / 4
 ) (
     input logic clk,
@@ -29,8 +30,10 @@ module dct_tau_chk
 
     input logic step_valid_s1,
     input logic step_tag_s1,
+    input logic [ROWS_PER_STEP-1:0][CLUSTER_COLS-1:0][TAU_COLUMN3_W-1:0] column3_s1,
+    input logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] north_s1,
+    input logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_STRIP_W-1:0] south_s1,
     input logic step_valid_s2,
-    input dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] sums_s2,
     input logic step_valid_s3,
     input logic [STEP_W-1:0] step_index_s3,
     input dct_tau_result_t [ROWS_PER_STEP-1:0][CORE-1:0] cands_s3,
@@ -199,16 +202,30 @@ module dct_tau_chk
       tau_srt_cands
   ) [* (PHASES - 1)]);
 
-  // ET is C saturated at 16383
+  // ET is C saturated at 16383, with C formed here for every tower from the
+  // stage 1 sums, so a seed select that takes another tower's inputs fails
+  logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_CLUSTER_W-1:0] cluster_s1;
+  logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_CLUSTER_W-1:0] cluster_s2;
   logic [ROWS_PER_STEP-1:0][CORE-1:0][TAU_CLUSTER_W-1:0] cluster_s3;
 
-  always_ff @(posedge clk) begin
-    if (step_valid_s2) begin
-      for (int row = 0; row < ROWS_PER_STEP; row++) begin
-        for (int core_eta = 0; core_eta < CORE; core_eta++) begin
-          cluster_s3[row][core_eta] <= sums_s2[row][core_eta].cluster;
-        end
+  always_comb begin
+    for (int row = 0; row < ROWS_PER_STEP; row++) begin
+      for (int core_eta = 0; core_eta < CORE; core_eta++) begin
+        cluster_s1[row][core_eta] = TAU_CLUSTER_W'(column3_s1[row][core_eta]) +
+            TAU_CLUSTER_W'(column3_s1[row][core_eta+1]) +
+            TAU_CLUSTER_W'(column3_s1[row][core_eta+2]) +
+            ((north_s1[row][core_eta] >= south_s1[row][core_eta]) ?
+                 TAU_CLUSTER_W'(north_s1[row][core_eta]) : TAU_CLUSTER_W'(south_s1[row][core_eta]));
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid_s1) begin
+      cluster_s2 <= cluster_s1;
+    end
+    if (step_valid_s2) begin
+      cluster_s3 <= cluster_s2;
     end
   end
 
@@ -312,8 +329,10 @@ bind dct_tau dct_tau_chk #(
     .store_spike_s0(store_column_spike_s0),
     .step_valid_s1(column_cand_valid_s1),
     .step_tag_s1(column_cand_tag_s1),
+    .column3_s1(column_cand_column3_s1),
+    .north_s1(column_cand_north_s1),
+    .south_s1(column_cand_south_s1),
     .step_valid_s2(u_cand.step_valid_s2),
-    .sums_s2(u_cand.window_s2),
     .step_valid_s3(step_valid_s3),
     .step_index_s3(step_index_s3),
     .cands_s3(cand_s3),

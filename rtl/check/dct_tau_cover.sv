@@ -11,7 +11,8 @@ module dct_tau_cover
     parameter  int CORE          = 16,
     localparam int ROWS_PER_STEP = CORE / 8,
     localparam int WINDOW_ROWS   = ROWS_PER_STEP + 2 * TAU_ISO_REACH,
-    localparam int WINDOW_COLS   = CORE + 2 * TAU_ISO_REACH
+    localparam int WINDOW_COLS   = CORE + 2 * TAU_ISO_REACH,
+    localparam int BLOCKS        = CORE / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,7 @@ module dct_tau_cover
 
     // Cluster, window sum and isolation parameters
     input logic step_valid_s2,
-    input dct_tau_sums_t [ROWS_PER_STEP-1:0][CORE-1:0] sums_s2,
+    input dct_tau_sums_t [BLOCKS-1:0] sums_s2,
     input logic [TAU_SCALE_W-1:0] iso_scale_s2,
     input logic [TAU_FLOOR_W-1:0] iso_floor_s2
 );
@@ -118,20 +119,17 @@ module dct_tau_cover
     floor_hit_s2 = 1'b0;
     ratio_hit_s2 = 1'b0;
     saturated_s2 = 1'b0;
-    for (int row = 0; row < ROWS_PER_STEP; row++) begin
-      for (int core_eta = 0; core_eta < CORE; core_eta++) begin
-        if (sums_s2[row][core_eta].seed) begin
-          if (32'(sums_s2[row][core_eta].window) - 32'(sums_s2[row][core_eta].cluster) ==
-              32'(iso_floor_s2)) begin
-            floor_hit_s2 = 1'b1;
-          end
-          if (32'(sums_s2[row][core_eta].window) * (1 << RATIO_FRAC) ==
-              32'(sums_s2[row][core_eta].cluster) * 32'(iso_scale_s2)) begin
-            ratio_hit_s2 = 1'b1;
-          end
-          if (32'(sums_s2[row][core_eta].cluster) > 32'(TAU_ET_MAX)) begin
-            saturated_s2 = 1'b1;
-          end
+    for (int block = 0; block < BLOCKS; block++) begin
+      if (sums_s2[block].seed) begin
+        if (32'(sums_s2[block].window) - 32'(sums_s2[block].cluster) == 32'(iso_floor_s2)) begin
+          floor_hit_s2 = 1'b1;
+        end
+        if (32'(sums_s2[block].window) * (1 << RATIO_FRAC) ==
+            32'(sums_s2[block].cluster) * 32'(iso_scale_s2)) begin
+          ratio_hit_s2 = 1'b1;
+        end
+        if (32'(sums_s2[block].cluster) > 32'(TAU_ET_MAX)) begin
+          saturated_s2 = 1'b1;
         end
       end
     end
@@ -177,7 +175,7 @@ bind dct_tau dct_tau_cover #(
     .north_s1      (column_cand_north_s1),
     .south_s1      (column_cand_south_s1),
     .step_valid_s2 (u_cand.step_valid_s2),
-    .sums_s2       (u_cand.window_s2),
+    .sums_s2       (u_cand.block_sums_s2),
     .iso_scale_s2  (u_cand.iso_scale_s2),
     .iso_floor_s2  (u_cand.iso_floor_s2)
 );
