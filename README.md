@@ -212,17 +212,18 @@ user and system time of every process that the target waited for.
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_tau, dct_jet, dct_sum and dct_mem are never assembled into their unit | No layout contains the wiring between them, so a path from one sub-unit into another is timed only in pieces against the port delays at each end. |
 | The port delays of `make pnr` are a model, not a budget from a top-level layout | Ports are timed from one reference flop of the unit, which loosens flop-to-port setup by that flop's insertion delay, and the minimum delays (20 ps in, 0 ps out) are estimates. |
 | Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
+| dct_tau and dct_egm repeat their slot collection and hand-off, and a few tau sums are not shared | The two glue modules hold the same 60 lines, each has a 64 x 24-bit bypass multiplexer that lets the sorter read its first chunk in the strobe cycle, and at CORE 16 the two 7-row column sums of a tau step share six rows but are added apart. Both glue modules were laid out as they are, so sharing them waits for the next layout of those units. |
 | 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
 | `make netlist-test` has not been run with the tau finder, and `make synth-lite` not since it was added | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list now includes dct_tau. |
-| The model applies table writes and clears at their `pready` | An upset injected between a write's SRAM cycle and its `pready` would be erased in the model and kept in the design, and a BANK clear zeroes CAL rows 8 to 63 of the model, which the design does not write and never reads. The tests place no upset in those cycles. |
-| `top_stress_wide_s4` fails its own check that the run reached every kind of stimulus | Every frame and response matches the model, but with the 12-word walk this seed's adaptive stimulus made only two commits in 300 rounds. The entry is listed in `dv/tests.list` as a known issue. |
-| The model follows the design's APB response in two windows | Around a lock (ROLLBACK and COMMIT while LOCKED rises) and in the cycle after a failed commit unlocks the shadow, the model takes SLVERR or OKAY from the design. The specification now gives both cycles (Lock, and Commit), and no directed test writes the shadow at the unlock boundary yet. |
-| Mutants m36 and m37 are waived, and m33 is proved equivalent on an elaboration check | m36 keeps two unread flag columns and m37 changes the reset value of a tag that is read only with its valid, so neither can be seen at the ports, and eqy on the flattened dct_tau did not finish. m33 fell on a parameter check that the draw script should have skipped; the script is fixed and m39 was drawn for the monitor with it. |
+| Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, which the draw script now skips. m39 was drawn for the monitor in its place. |
 | dct_mon's register decode and one spy checker keep literal field widths | The review of named widths covered the units listed for it, and dct_mon and `dct_spy_ctrl_chk` were not among them. |
 | CI takes 70 minutes on two cores, more than the half hour the requirements aim at and the hour it should stay within | The run was measured while layouts, a synthesis and other builds loaded the other six cores of the machine, and it has not been measured on an idle machine this round. It is inside the 120-minute limit. Most of it is the simulation of the design in the top-level tests (2,506 s). |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes stay in mid-crossing and playback uses only entries of the last capture, where the specification leaves the outcome open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
+| The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. |
+| Some lock and unlock window edges are not reached by a directed test | One APB master cannot place transfers closer than three cycles, so after CANCEL and after an uncorrectable read only U + 2 is written, after RESYNC only U, and at the fall of LOCKED only a + 3. A fall one cycle later than specified would pass `top_lock_fall_*`. |
+| The model leaves LINK_STATUS, BCN and ORBIT reads open near a change | It accepts either value for 16 cycles around a change of the link registers and for a cycle either side of a phase 0, although the specification gives the cycle in which LOCKED rises, so no test checks those reads at the boundary. The stress reset is still placed only in mid-orbit. |
 | The swap proof stops at the tag leaving dct_cal | dct_egm, dct_tau, dct_jet and dct_sum take their parameters and JET bank from that tag, and their use of it is checked in simulation only. |
-| The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
+| The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. The JET slice of the model reads 4 crossings after the tag, where dct_pkg has the JET read 3 crossings after P0, and whether the extra crossing is only pessimistic was not checked. |
 | The SATURATED status and a clear that meets a saturated counter are not reached at the top level | A 16-bit lane field needs 65,535 bad frames, so they are left to the unit testbench of dct_mon. |
 | Coverage counts only the top-level tests, and some line and branch points are excluded | The unit tests do not run on coverage builds. The exclusions are constant functions that run only at elaboration, `return` arms of dct_spy_ring that Verilator 5.052 cannot count and the saturating update of dct_mon_counter, each with its reason in `dv/coverage/exclusions.tsv`. |
 | A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline`. The cause, probably the random initial state of the two binaries, was not found. |
