@@ -212,7 +212,7 @@ user and system time of every process that the target waited for.
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_tau, dct_jet, dct_sum and dct_mem are never assembled into their unit | No layout contains the wiring between them, so a path from one sub-unit into another is timed only in pieces against the port delays at each end. |
 | The port delays of `make pnr` are a model, not a budget from a top-level layout | Ports are timed from one reference flop of the unit, which loosens flop-to-port setup by that flop's insertion delay, and the minimum delays (20 ps in, 0 ps out) are estimates. |
 | Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
-| dct_tau and dct_egm repeat their slot collection and hand-off, and a few tau sums are not shared | The two glue modules hold the same 60 lines, each has a 64 x 24-bit bypass multiplexer that lets the sorter read its first chunk in the strobe cycle, and at CORE 16 the two 7-row column sums of a tau step share six rows but are added apart. Both glue modules were laid out as they are, so sharing them waits for the next layout of those units. |
+| dct_tau and dct_egm repeat their slot collection and hand-off, and a few tau sums are not shared | The two glue modules hold the same 65 lines, each has a 64 x 24-bit bypass multiplexer that lets the sorter read its first chunk in the strobe cycle, and at CORE 16 the two 7-row column sums of a tau step share six rows but are added apart. Both glue modules were laid out as they are, so sharing them waits for the next layout of those units. |
 | 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
 | `make netlist-test` has not been run with the tau finder, and `make synth-lite` not since it was added | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list now includes dct_tau. |
 | Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, which the draw script now skips. m39 was drawn for the monitor in its place. |
