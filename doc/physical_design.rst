@@ -372,16 +372,16 @@ commit 2e46728.
      - 4.6
      - pass
    * - ``dct_egm_cand``
-     - 30,786
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - 28,489
+     - +593.1
+     - +1316.6
+     - +21.5
+     - +15.0
+     - 0
+     - 0
+     - 1 h 57 min
+     - 7.3
+     - pass
    * - ``dct_egm_glue``
      - 6,642
      - +1016.2
@@ -461,15 +461,15 @@ commit 2e46728.
      - not laid out
    * - ``dct_jet_strip_sum``
      - 16,247
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +251.8
+     - +702.1
+     - +48.3
+     - +29.4
+     - 0
+     - 0
+     - 53 min
+     - 5.0
+     - pass
    * - ``dct_jet_strip_tower``
      - 22,684
      -
@@ -549,15 +549,15 @@ commit 2e46728.
      - pass
    * - ``dct_sum_cordic_mht``
      - 30,174
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +1024.8
+     - +1546.0
+     - +17.6
+     - +15.7
+     - 0
+     - 0
+     - 2 h 03 min
+     - 8.1
+     - pass
    * - ``dct_sum_glue``
      - 37,651
      -
