@@ -43,7 +43,7 @@ module dct_cfg_swap
     // State
     output logic swap_all_active_bank,
     output logic swap_cal_bank,
-    output logic [1:0] swap_out_configured,
+    output logic [BANKS-1:0] swap_out_configured,
     output logic swap_apb_shadow_in_use,
     output logic swap_apb_commit_pending,
     output logic swap_apb_armed,
@@ -70,7 +70,7 @@ module dct_cfg_swap
 
   commit_state_e commit_state_q;
   logic active_bank_q;
-  logic [1:0] configured_q;
+  logic [BANKS-1:0] configured_q;
   logic [DRAIN_W-1:0] drain_count_q;
   logic rollback_pending_q;
   logic dirty_q;

@@ -26,7 +26,7 @@ module dct_egm
     input logic cal_all_row_valid,
     input logic [ROW_GROUP_W-1:0] cal_all_row_index,
     input dct_xing_t cal_all_xing,
-    input dct_params_t [1:0] cfg_all_params,
+    input dct_params_t [BANKS-1:0] cfg_all_params,
 
     output dct_eg_cand_t [EG_SLOTS-1:0] egm_srt_cands,
     output logic egm_srt_valid,

@@ -4,7 +4,6 @@ package dct_mem_pkg;
 
   import dct_pkg::*;
 
-  localparam int BANKS = 2;
   localparam int JET_POSITIONS = 2;
 
   // Every slice and the maintenance engine add at most one to a count in a cycle,

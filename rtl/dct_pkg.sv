@@ -115,6 +115,7 @@ package dct_pkg;
   localparam int OUT_LANES = 2;
 
   // Table memory
+  localparam int BANKS = 2;
   localparam int ROW_W = 256;
   localparam int ROW_DATA_W = 222;
   localparam int SLOTS = 28;

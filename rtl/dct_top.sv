@@ -11,6 +11,7 @@ module dct_top
   import dct_lnk_pkg::dct_lnk_check_t;
   import dct_mem_pkg::dct_mem_counts_t;
   import dct_mem_pkg::dct_mem_mon_t;
+  import dct_mem_pkg::JET_POSITIONS;
 #(
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
@@ -90,8 +91,8 @@ module dct_top
   // Table ports
   dct_tbl_rd_t cal_mem_rd;
   dct_tbl_rdata_t [POS-1:0] mem_cal_rdata;
-  dct_tbl_rd_t [1:0] jet_mem_rd;
-  dct_tbl_rdata_t [1:0] mem_jet_rdata;
+  dct_tbl_rd_t [JET_POSITIONS-1:0] jet_mem_rd;
+  dct_tbl_rdata_t [JET_POSITIONS-1:0] mem_jet_rdata;
   dct_tbl_req_t cfg_mem_req;
   dct_tbl_rsp_t mem_cfg_rsp;
   dct_walk_rsp_t mem_cfg_walk;
@@ -122,9 +123,9 @@ module dct_top
   dct_out_event_t out_mon_event;
 
   // Configuration
-  dct_params_t [1:0] cfg_all_params;
+  dct_params_t [BANKS-1:0] cfg_all_params;
   logic cfg_cal_bank;
-  logic [1:0] cfg_out_configured;
+  logic [BANKS-1:0] cfg_out_configured;
   logic [LANES-1:0] cfg_lnk_lane_mask;
   logic [BCN_W-1:0] cfg_lnk_orbit_len;
   logic [ORBIT_W-1:0] cfg_lnk_orbit_preset;
