@@ -47,9 +47,9 @@ module dct_cfg
     output logic cfg_lnk_force_lock,
 
     // Datapath configuration
-    output dct_params_t [1:0] cfg_all_params,
+    output dct_params_t [BANKS-1:0] cfg_all_params,
     output logic cfg_cal_bank,
-    output logic [1:0] cfg_out_configured,
+    output logic [BANKS-1:0] cfg_out_configured,
 
     // Tables
     output dct_tbl_req_t cfg_mem_req,
@@ -75,6 +75,7 @@ module dct_cfg
   localparam logic [APB_DATA_W-1:0] PHI_OFFSET_LIMIT = PHI_RING_ROWS;
   localparam logic [APB_ADDR_W-1:0] WIN_TABLE_END = WIN_JET_B + (WIN_JET_A - WIN_CAL_A);
   localparam int LANE_MASK_W = 2 * APB_DATA_W;
+  localparam int BYTE_W = APB_DATA_W / APB_STRB_W;
   localparam int PARAM_VALUE_W = JET_ET_W > TAU_FLOOR_W ? JET_ET_W : TAU_FLOOR_W;
   localparam logic [LANE_MASK_W-1:0] LANE_BITS = {LANE_MASK_W{1'b1}} >> (LANE_MASK_W - LANES);
 
@@ -129,7 +130,7 @@ module dct_cfg
   logic [ORBIT_W-1:0] orbit_preset_q;
   logic [CHECKSUM_W-1:0] commit_crc_q;
   logic [ORBIT_W-1:0] commit_orbit_q;
-  dct_params_t [1:0] params_q;
+  dct_params_t [BANKS-1:0] params_q;
   logic resync_q;
   logic force_lock_q;
 
@@ -149,7 +150,7 @@ module dct_cfg
   logic [APB_DATA_W-1:0] walk_param_word;
   logic walk_request;
   logic walk_granted;
-  logic [1:0] configured;
+  logic [BANKS-1:0] configured;
 
   // Access decode
   logic access;
@@ -193,7 +194,7 @@ module dct_cfg
 
   always_comb begin
     for (int byte_index = 0; byte_index < APB_STRB_W; byte_index++) begin
-      strobe_mask[8*byte_index+:8] = {8{pstrb[byte_index]}};
+      strobe_mask[BYTE_W*byte_index+:BYTE_W] = {BYTE_W{pstrb[byte_index]}};
     end
   end
 

@@ -16,7 +16,7 @@ module dct_egm_cand
     input logic clk,
     input logic rst_n,
 
-    input dct_params_t [1:0] cfg_all_params,
+    input dct_params_t [BANKS-1:0] cfg_all_params,
 
     input logic [ROWS_PER_STEP-1:0][TOTAL_COLS-1:0][T5_W-1:0] column_cand_total5_s1,
     input dct_egm_column_t [ROWS_PER_STEP-1:0][LAYER_COLS-1:0] column_cand_sums_s1,
@@ -32,6 +32,8 @@ module dct_egm_cand
 );
 
   localparam int T25_W = TOWER_ET_W + 5;
+  localparam int TOTAL_SPAN = TOTAL_COLS - CORE + 1;
+  localparam int LAYER_SPAN = LAYER_COLS - CORE + 1;
   localparam int RATIO_PRODUCT_W = EG_ET_W + RATIO_W;
 
   // Window sums of one seed
@@ -84,8 +86,8 @@ module dct_egm_cand
       for (int row = 0; row < ROWS_PER_STEP; row++) begin
         for (int core_eta = 0; core_eta < CORE; core_eta++) begin
           window_s2[row][core_eta] <= window_sum(
-              total5_s1[row][core_eta+:5],
-              column_s1[row][core_eta+:3],
+              total5_s1[row][core_eta+:TOTAL_SPAN],
+              column_s1[row][core_eta+:LAYER_SPAN],
               seed_s1[row][core_eta],
               fg_s1[row][core_eta]
           );
@@ -94,9 +96,9 @@ module dct_egm_cand
     end
   end
 
-  function automatic window_sum_t window_sum(input logic [4:0][T5_W-1:0] total5,
-                                             input dct_egm_column_t [2:0] columns, input logic seed,
-                                             input logic fg);
+  function automatic window_sum_t window_sum(input logic [TOTAL_SPAN-1:0][T5_W-1:0] total5,
+                                             input dct_egm_column_t [LAYER_SPAN-1:0] columns,
+                                             input logic seed, input logic fg);
     window_sum_t result;
     logic [T25_W-1:0] total5x5;
     logic [T25_W-1:0] total3x3;

@@ -22,7 +22,7 @@ module dct_jet_pileup
     input  logic        [WINDOW_ROWS-1:0][      CORE-1:0][JET_STRIP_W-1:0] strip_pile_sum_p0,
     input  logic        [ INNER_ROWS-1:0][      GRID-1:0][ TOWER_ET_W-1:0] strip_all_tower_p0,
     input  logic        [            1:0][      CORE-1:0]                  seed_pile_seed_p2,
-    input  dct_params_t [            1:0]                                  cfg_all_params,
+    input  dct_params_t [      BANKS-1:0]                                  cfg_all_params,
     output logic                                                           pile_calib_valid_p6,
     output logic        [     PAIR_W-1:0]                                  pile_calib_pair_p6,
     output logic        [ BLOCK_COLS-1:0]                                  pile_calib_seed_p6,
@@ -38,27 +38,29 @@ module dct_jet_pileup
   localparam int PU_W = JET_STRIP_W + 1;
   localparam int PILEUP_W = PU_W + PU_FACTOR_W - PU_FACTOR_FRAC;
   localparam int PRODUCT_W = PU_W + PU_FACTOR_W;
+  localparam int FACTOR_STAGE = 4;
+  localparam int LAST_STAGE = 6;
 
   typedef logic [JET_STRIP_W-1:0] strip_t;
   typedef logic [JET_RAW_W-1:0] raw_t;
 
   // Control pipeline
-  logic [6:1] stage_valid;
-  logic [4:1] stage_bank;
-  logic [6:1][PAIR_W-1:0] stage_pair;
+  logic [LAST_STAGE:1] stage_valid;
+  logic [FACTOR_STAGE:1] stage_bank;
+  logic [LAST_STAGE:1][PAIR_W-1:0] stage_pair;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else if (strip_all_valid_p0 || stage_valid != '0) begin
-      stage_valid <= {stage_valid[5:1], strip_all_valid_p0};
+      stage_valid <= {stage_valid[LAST_STAGE-1:1], strip_all_valid_p0};
     end
   end
 
   always_ff @(posedge clk) begin
     if (strip_all_valid_p0 || stage_valid != '0) begin
-      stage_bank <= {stage_bank[3:1], strip_all_bank_p0};
-      stage_pair <= {stage_pair[5:1], strip_all_pair_p0};
+      stage_bank <= {stage_bank[FACTOR_STAGE-1:1], strip_all_bank_p0};
+      stage_pair <= {stage_pair[LAST_STAGE-1:1], strip_all_pair_p0};
     end
   end
 
@@ -287,7 +289,7 @@ module dct_jet_pileup
   block_scaled_t [BLOCK_COLS-1:0] pile_pile_block_p5;
   logic [PU_FACTOR_W-1:0] factor_p4;
 
-  assign factor_p4 = cfg_all_params[stage_bank[4]].pu_factor;
+  assign factor_p4 = cfg_all_params[stage_bank[FACTOR_STAGE]].pu_factor;
 
   always_comb begin
     for (int block = 0; block < BLOCK_COLS; block++) begin
@@ -329,7 +331,7 @@ module dct_jet_pileup
     end
   end
 
-  assign pile_calib_valid_p6 = stage_valid[6];
-  assign pile_calib_pair_p6  = stage_pair[6];
+  assign pile_calib_valid_p6 = stage_valid[LAST_STAGE];
+  assign pile_calib_pair_p6  = stage_pair[LAST_STAGE];
 
 endmodule

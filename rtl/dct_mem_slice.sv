@@ -36,7 +36,7 @@ module dct_mem_slice
 
   localparam int AddrW = TABLE_ROW_ADDR_W;
   localparam int TagW = $bits(dct_mem_read_e) + 1 + AddrW;
-  localparam int PaddedW = 8 * APB_DATA_W;
+  localparam int PaddedW = WINDOW_WORDS * APB_DATA_W;
 
   if (ROWS > TABLE_SRAM_DEPTH || ROWS < 2) begin : g_rows_error
     $error("dct_mem_slice: ROWS must be 2 to TABLE_SRAM_DEPTH");
@@ -270,7 +270,7 @@ module dct_mem_slice
   end
 
   // APB read of a bank in use
-  logic [7:0][APB_DATA_W-1:0] apb_words_s4;
+  logic [WINDOW_WORDS-1:0][APB_DATA_W-1:0] apb_words_s4;
 
   assign apb_words_s4 = PaddedW'(dec_data_s4);
   assign slice_maint_apb_done_s4 = dec_valid_s4 && dec_tag_s4.kind == READ_APB;
