@@ -130,7 +130,8 @@ package dct_rs_pkg;
 
   // Position of each Hamming data bit, for rows of up to MAX_ROW_SLOTS slots
   localparam int MAX_ROW_SLOTS = 32;
-  typedef logic [MAX_ROW_SLOTS-1:0][7:0] ham_position_table_t;
+  localparam int HAM_POSITION_W = $clog2(MAX_ROW_SLOTS);
+  typedef logic [MAX_ROW_SLOTS-1:0][HAM_POSITION_W-1:0] ham_position_table_t;
 
   function automatic ham_position_table_t ham_position_build();
     ham_position_table_t table_value;
@@ -139,7 +140,7 @@ package dct_rs_pkg;
     table_value = '0;
     for (int position = 3; position < MAX_ROW_SLOTS; position++) begin
       if (!is_power_of_two(position)) begin
-        table_value[data_bit] = 8'(position);
+        table_value[data_bit] = HAM_POSITION_W'(position);
         data_bit++;
       end
     end

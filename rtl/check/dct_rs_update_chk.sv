@@ -37,7 +37,7 @@ module dct_rs_update_chk
 
   function automatic logic is_codeword(input logic [ROW_WIDTH-1:0] row);
     symbol_t [CHECK_SYMBOLS-1:0] syndromes;
-    logic [7:0] ham_syndrome;
+    logic [HAM_POSITION_W-1:0] ham_syndrome;
     logic ham_parity;
     syndromes = '0;
     ham_syndrome = '0;
@@ -47,7 +47,7 @@ module dct_rs_update_chk
         syndromes[root] ^= gf_mul(row[slot*SLOT_WIDTH+:SYMBOL_WIDTH], Powers[root][slot]);
       end
       if (row[slot*SLOT_WIDTH+SYMBOL_WIDTH]) begin
-        ham_syndrome ^= 8'(slot);
+        ham_syndrome ^= HAM_POSITION_W'(slot);
         ham_parity = !ham_parity;
       end
     end
