@@ -6,7 +6,7 @@ module dct_jet_chk
     localparam int JET_SLOTS  = CORE * CORE / 16,
     localparam int PAIRS      = CORE / 2,
     localparam int PAIR_W     = $clog2(PAIRS),
-    localparam int BLOCK_COLS = CORE / 4
+    localparam int BLOCK_COLS = CORE / JET_BLOCK
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -72,9 +72,13 @@ module dct_jet_chk
 
   always_comb begin
     for (int block = 0; block < BLOCK_COLS; block++) begin
-      block_hit[block] = |{seed_pile_seed_p2[1][4*block+:4], seed_pile_seed_p2[0][4*block+:4]};
-      block_twice[block] =
-          !$onehot0({seed_pile_seed_p2[1][4*block+:4], seed_pile_seed_p2[0][4*block+:4]}) ||
+      logic [1:0][JET_BLOCK-1:0] block_seeds;
+      block_seeds = {
+        seed_pile_seed_p2[1][JET_BLOCK*block+:JET_BLOCK],
+        seed_pile_seed_p2[0][JET_BLOCK*block+:JET_BLOCK]
+      };
+      block_hit[block] = |block_seeds;
+      block_twice[block] = !$onehot0(block_seeds) ||
           (seed_pair_odd_p2 && block_seen[block] && block_hit[block]);
     end
   end

@@ -28,6 +28,30 @@ module dct_out_chk
     input logic          [    BCN_W-1:0]                  frame_srt_bcn
 );
 
+  // Frame layout
+  localparam int HEADER_FLAGS_W = 8;
+  localparam int HEADER_SPARE_W =
+      LANE_WORD_W - SYNC_MARKER_W - 1 - BCN_W - EPOCH_W - ORBIT_W - HEADER_FLAGS_W;
+  localparam int CRC_WORD = WORDS_PER_XING - 1;
+  localparam int LANE1_LAST_WORD = TAU_WORD - 1;
+  localparam int EG_RECORD_W = 2 + CORE_PHI_W + CORE_ETA_W + EG_ET_W;
+  localparam int LANE1_PAYLOAD_W = LANES_MAX + TOP_N * EG_RECORD_W;
+  localparam int LANE1_TAIL_LSB = LANE1_PAYLOAD_W - (LANE1_LAST_WORD - 1) * LANE_WORD_W;
+
+  typedef struct packed {
+    logic [SYNC_MARKER_W-1:0]  marker;
+    logic                      bc0;
+    logic [HEADER_SPARE_W-1:0] spare;
+    logic [BCN_W-1:0]          bcn;
+    logic [EPOCH_W-1:0]        epoch;
+    logic [ORBIT_W-1:0]        orbit;
+    logic [HEADER_FLAGS_W-1:0] flags;
+  } header_t;
+
+  header_t header;
+
+  assign header = out_data[0];
+
   // Crossing timing back to phase 0
   typedef struct packed {
     logic [BCN_W-1:0]   bcn;
@@ -47,9 +71,9 @@ module dct_out_chk
   // Latency from phase 0 to the header
   a_header_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      xing_start |-> ##FIRST_WORD out_valid == '1 && out_data[0][63:56] == SYNC_MARKER &&
-      out_data[0][51:40] == chk_timing_history[FIRST_WORD-1].bcn &&
-      out_data[0][31:8] == chk_timing_history[FIRST_WORD-1].orbit);
+      xing_start |-> ##FIRST_WORD out_valid == '1 && header.marker == SYNC_MARKER &&
+      header.bcn == chk_timing_history[FIRST_WORD-1].bcn &&
+      header.orbit == chk_timing_history[FIRST_WORD-1].orbit);
 
   // Results belong to the crossing being sent
   a_srt_bcn :
@@ -77,7 +101,7 @@ module dct_out_chk
     if (!rst_n) begin
       chk_word <= '0;
     end else if (out_valid[0]) begin
-      chk_word <= (chk_word == PHASE_W'(8)) ? PHASE_W'(0) : chk_word + PHASE_W'(1);
+      chk_word <= (chk_word == PHASE_W'(CRC_WORD)) ? PHASE_W'(0) : chk_word + PHASE_W'(1);
     end
   end
 
@@ -104,9 +128,10 @@ module dct_out_chk
 
   a_header_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[0] && chk_word == PHASE_W'(0) |-> out_data[0][63:56] == SYNC_MARKER &&
-      out_data[0][55] == (out_data[0][51:40] == '0) && out_data[0][54:52] == '0 &&
-      out_data[0][7] == 1'b0 && out_data[0][HDR_TAU] == TAU_EN && out_data[0][HDR_EGM] == EGM_EN);
+      out_valid[0] && chk_word == PHASE_W'(0) |-> header.marker == SYNC_MARKER &&
+      header.bc0 == (header.bcn == '0) && header.spare == '0 &&
+      header.flags[HEADER_FLAGS_W-1:HDR_TAU+1] == '0 && header.flags[HDR_TAU] == TAU_EN &&
+      header.flags[HDR_EGM] == EGM_EN);
 
   // Word 7 carries the taus that the take of the same crossing saw at the sorter, taus 0
   // and 1 on lane 0 and taus 2 and 3 on lane 1, each as {side, iso, phi, eta, ET}
@@ -148,34 +173,38 @@ module dct_out_chk
 
     a_crc_word :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid[lane] && chk_word == PHASE_W'(8) |->
-        out_data[lane] == {48'h0, chk_crc[lane]});
+        out_valid[lane] && chk_word == PHASE_W'(CRC_WORD) |->
+        out_data[lane] == LANE_WORD_W'(chk_crc[lane]));
   end
 
   a_lane1_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid[1] && chk_word == PHASE_W'(6) |-> out_data[1][63:4] == '0);
+      out_valid[1] && chk_word == PHASE_W'(LANE1_LAST_WORD) |->
+      out_data[1][LANE_WORD_W-1:LANE1_TAIL_LSB] == '0);
 
-  // Crossing records in flight
-  logic [3:0] chk_records;
+  // Crossing records in flight, one from each phase 0 to its frame load
+  localparam int RECORDS_MAX = (FIRST_WORD - 1 + PHASES - 1) / PHASES;
+  localparam int RECORD_COUNT_W = $clog2(RECORDS_MAX + 1);
+
+  logic [RECORD_COUNT_W-1:0] chk_records;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_records <= '0;
     end else if (xing_start != frame_load) begin
-      chk_records <= xing_start ? chk_records + 4'd1 : chk_records - 4'd1;
+      chk_records <= xing_start ? chk_records + 1'b1 : chk_records - 1'b1;
     end
   end
 
   a_records_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_records <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) chk_records <= RECORD_COUNT_W'(RECORDS_MAX));
 
   a_record_present :
   assert property (@(posedge clk) disable iff (!rst_n) frame_load |-> chk_records != '0);
 
   a_load_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_load |-> !out_valid[0] || chk_word == PHASE_W'(8));
+      frame_load |-> !out_valid[0] || chk_word == PHASE_W'(CRC_WORD));
 
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
