@@ -427,7 +427,7 @@ commit 2e46728.
      -
      - not laid out
    * - ``dct_tau_cand``
-     - 20,096
+     - 12,393
      -
      -
      -

@@ -214,9 +214,9 @@ user and system time of every process that the target waited for.
 | Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
 | dct_tau and dct_egm repeat their slot collection and hand-off, and a few tau sums are not shared | The two glue modules hold the same 65 lines, each has a 64 x 24-bit bypass multiplexer that lets the sorter read its first chunk in the strobe cycle, and at CORE 16 the two 7-row column sums of a tau step share six rows but are added apart. Both glue modules were laid out as they are, so sharing them waits for the next layout of those units. |
 | 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
-| `make netlist-test` has not been run with the tau finder, and `make synth-lite` not since it was added | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list now includes dct_tau. |
+| `make netlist-test` has not been run with the tau finder, `make synth-lite` not since it was added, and `make synth` not since `dct_tau_cand` runs one datapath per 2 x 2 block | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list includes dct_tau. The layouts had the machine's memory this round. |
 | Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, which the draw script now skips. m39 was drawn for the monitor in its place. |
-| dct_mon's register decode and one spy checker keep literal field widths | The review of named widths covered the units listed for it, and dct_mon and `dct_spy_ctrl_chk` were not among them. |
+| A few bank-indexed ports and checker lines keep literal widths | The bank pairs of the JET and parameter ports of dct_jet, `dct_jet_seed`, `dct_jet_calib`, dct_sum, dct_out, `dct_egm_column`, `dct_tau_column` and `dct_tau_cand` are written `[1:0]` instead of from `BANKS`, as are the two-row pair arrays of `dct_jet_pileup`, and `dct_jet_chk` keeps `CORE * 4` and `CORE / 4` in two lines. |
 | CI takes 70 minutes on two cores, more than the half hour the requirements aim at and the hour it should stay within | The run was measured while layouts, a synthesis and other builds loaded the other six cores of the machine, and it has not been measured on an idle machine this round. It is inside the 120-minute limit. Most of it is the simulation of the design in the top-level tests (2,506 s). |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes stay in mid-crossing and playback uses only entries of the last capture, where the specification leaves the outcome open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
 | The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. |
