@@ -156,7 +156,7 @@ fast corner.
 Each layout unit is one line of ``syn/pnr/units.mk`` with its run name, module
 and parameters. dct_lnk, dct_cal, dct_egm, dct_jet and dct_sum are past 40,000
 cells at ``CORE=8`` when synthesized whole (84,688, 104,009, 60,111, 130,234
-and 96,910), and the layout units of dct_tau add up to 67,090 cells, so each
+and 96,910), and the layout units of dct_tau add up to 59,387 cells, so each
 is laid out as its children and its own logic. The table
 memory is laid out as its CAL slice (``dct_mem_slice`` with 8 rows), its JET
 slice (32 rows), the maintenance engine and its own logic. The own logic is
