@@ -614,16 +614,16 @@ commit 2e46728.
      -
      - not laid out
    * - ``dct_cfg``
-     - 5,488
-     - +349.4
-     - +1230.0
-     - +18.6
-     - +18.1
+     - 5,988
+     - +454.5
+     - +1288.8
+     - +20.2
+     - +17.2
      - 0
      - 0
-     - 44 min
-     - 3.1
-     - pass, on older RTL
+     - 31 min
+     - 2.6
+     - pass
    * - ``dct_out``
      - 12,920
      - +859.1

@@ -153,8 +153,8 @@ gone. The test plan (Cover points) gives the details.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 151 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, saturated towers everywhere included, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_tau_saturated_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 151 top-level entries of `dv/tests.list` (49 full, 18 lite, 82 CORE 8 and 2 notau), 384,866 frames with 0 mismatched, on commit 6a08ea4 with `make test JOBS=7`; 175 of the 176 entries passed, and `top_stress_wide_s4`, which fails only its own stimulus check, is listed as a known issue | `make test` |
+| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 164 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, saturated towers everywhere included, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_tau_saturated_*` and every `top_*` test) |
+| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 164 top-level entries of `dv/tests.list` (51 full, 18 lite, 93 CORE 8 and 2 notau), 407,114 frames with 0 mismatched; all 189 entries passed, none listed as a known issue, in the clean-clone `.ci/run` on commit e1b2e0d | `make test` |
 | Tau finder against the specification | every tau of every frame as specified, at every footprint offset, edge, tie and isolation boundary | the 17 `top_tau_*` entries pass on the full, lite, CORE 8 and notau builds, each checking word 7 against its own reading of the specification besides the model, and the unit testbench compares 1,930 crossings (12,877 candidates) at CORE 16 and 1,961 (3,420) at CORE 8 with a whole-grid reference | `make test` (`top_tau_*`, `tau_core16`, `tau_core8`) |
 | Tau sums against NumPy | exact | C3, N, S, C, W and I of 9,570 seeds exact (2,562 and 501 strip ties, 3,865 isolated), word 7 equal to the NumPy top 4 | `make test` (`numpy_window`, `numpy_tau_core8`) |
 | Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,255 frames), with a lane losing alignment across every third swap, and 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
@@ -168,8 +168,8 @@ gone. The test plan (Cover points) gives the details.
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0, and the read request that dct_cal registers a cycle ahead equals the one the live phase gives (run on commit 7d738f2) | `make formal` (`formal-swap`) |
 | Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 241 s), JET slice with one upset and reset (7.6 million, 273 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 134 s and 136 s). A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 36 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder and one for its list in the sorter), 18 control and 18 datapath. Clean-clone run on commit 2e46728: 32 killed, 2 proved equivalent with eqy (m11, m33), 2 waived with their reasons (m36, m37) | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (926 of 930 points), branches 99.8% (959 of 961), 97 of 97 cover points hit (the six of the tau finder included), over the 151 top-level entries on the full, lite, CORE 8 and notau builds on commit 01507fd, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
+| Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 36 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder and one for its list in the sorter), 18 control and 18 datapath. Clean-clone `.ci/run` on commit e1b2e0d: 32 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (931 of 935 points), branches 99.8% (961 of 963), 97 of 97 cover points hit, over the 164 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit e1b2e0d, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 19 of the 38 layout units pass, 18 are not laid out, 1 did not finish and none failed its check. This round added `dct_jet_calib`, `dct_jet_seed`, `dct_sum_cordic_met`, `dct_tau_glue` and `dct_tau_store_first`. Over the 19 the smallest setup slack is +292.8 ps (WC, `dct_egm_store_last`) and the smallest hold slack +9.2 ps (BC, JET slice), with 0 router DRC and 0 unrouted nets. Per unit in Physical design, Layout | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed with SRAM models that drive X after a cycle without a read: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 07 min and 7.4 GB. This ran on the RTL of the first release (commit 83d42d8), before the tau finder | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +885 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build with the tau finder (1,783,362 cells, dct_tau 188,547 with +1556 ps) on the RTL of commit 4b0a79f. The lite build was last timed before the tau finder (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
@@ -185,23 +185,22 @@ after the exclusions, except two. Their missed points are not excluded.
 ### Run times
 
 CI has a limit of 120 minutes on a machine that may have only two cores, and
-the requirements aim it at half an hour. The last clean-clone `.ci/run` was
-made on commit 2e46728 with `taskset` on two cores (`nproc` and `JOBS` at 2),
-an empty HOME and no standard input, while layouts, a synthesis and other
-builds used the other six cores. It took 4,199 s (70 minutes) for the six
-targets. Every target passed except `make test`, where 174 of the 176 entries
-passed: `mon_memory_full` failed on a model fault that has since been fixed,
-and `top_stress_wide_s4` is now listed as a known issue. The CPU time is the
-user and system time of every process that the target waited for.
+aims at half an hour. The last clean-clone `.ci/run` (commit e1b2e0d, an empty
+HOME and no standard input) ran on eight cores while two or three layouts used
+four to six of them, and every target passed in 1,547 s (26 minutes). The CPU
+time is the user and system time of every process that the target waited for.
+Its 7,157 s of CPU time put a two-core run at about an hour at best. The last
+run pinned to two cores was on commit 2e46728, before `make test` overlapped
+its builds with the tests, and took 4,199 s.
 
 | Target | Wall time | CPU time |
 | --- | ---: | ---: |
-| `make lint` (three builds) | 187 s | 284 s |
-| `make elab` (three builds) | 167 s | 173 s |
-| `make test` (176 entries and their testbench builds) | 2,506 s | 4,425 s |
-| `make coverage` | 7 s | 6 s |
-| `make formal` (12 proofs) | 208 s | 294 s |
-| `make mutants` (36 rows and their baselines) | 1,124 s | 2,239 s |
+| `make lint` (three builds) | 154 s | 262 s |
+| `make elab` (three builds) | 84 s | 149 s |
+| `make test` (189 entries and their testbench builds) | 769 s | 4,977 s |
+| `make coverage` | 8 s | 8 s |
+| `make formal` (12 proofs) | 188 s | 284 s |
+| `make mutants` (36 rows, their baselines and four eqy proofs) | 344 s | 1,477 s |
 
 ## Known issues
 
@@ -214,10 +213,10 @@ user and system time of every process that the target waited for.
 | Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
 | dct_tau and dct_egm repeat their slot collection and hand-off, and a few tau sums are not shared | The two glue modules hold the same 65 lines, each has a 64 x 24-bit bypass multiplexer that lets the sorter read its first chunk in the strobe cycle, and at CORE 16 the two 7-row column sums of a tau step share six rows but are added apart. Both glue modules were laid out as they are, so sharing them waits for the next layout of those units. |
 | 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
-| `make netlist-test` has not been run with the tau finder, `make synth-lite` not since it was added, and `make synth` not since `dct_tau_cand` runs one datapath per 2 x 2 block | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list includes dct_tau. The layouts had the machine's memory this round. |
-| Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, which the draw script now skips. m39 was drawn for the monitor in its place. |
+| `make netlist-test` has not been run with the tau finder, `make synth-lite` not since it was added, and `make synth` not since `dct_tau_cand` runs one datapath per 2 x 2 block | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list includes dct_tau. The layouts had the machine's memory. |
+| Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, a line that the draw script skips, so m39 was drawn for the monitor besides it. |
 | A few bank-indexed ports and checker lines keep literal widths | The bank pairs of the JET and parameter ports of dct_jet, `dct_jet_seed`, `dct_jet_calib`, dct_sum, dct_out, `dct_egm_column`, `dct_tau_column` and `dct_tau_cand` are written `[1:0]` instead of from `BANKS`, as are the two-row pair arrays of `dct_jet_pileup`, and `dct_jet_chk` keeps `CORE * 4` and `CORE / 4` in two lines. |
-| CI takes 70 minutes on two cores, more than the half hour the requirements aim at and the hour it should stay within | The run was measured while layouts, a synthesis and other builds loaded the other six cores of the machine, and it has not been measured on an idle machine this round. It is inside the 120-minute limit. Most of it is the simulation of the design in the top-level tests (2,506 s). |
+| CI would take about an hour on two cores, more than the half hour CI aims at | The clean-clone run used 7,157 s of CPU time, most of it the simulation of the design in the top-level tests, and the bound decoder checker (`dct_rs_dec_chk`), which decodes every read again, takes about half of that simulation. A two-core run was last measured at 70 minutes, before the test runner overlapped builds with tests. Both are inside the 120-minute limit. |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes stay in mid-crossing and playback uses only entries of the last capture, where the specification leaves the outcome open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
 | The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. |
 | Some lock and unlock window edges are not reached by a directed test | One APB master cannot place transfers closer than three cycles, so after CANCEL and after an uncorrectable read only U + 2 is written, after RESYNC only U, and at the fall of LOCKED only a + 3. A fall one cycle later than specified would pass `top_lock_fall_*`. |
