@@ -406,15 +406,15 @@ commit 2e46728.
      - pass
    * - ``dct_tau_store_last``
      - 9,815
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +304.1
+     - +713.7
+     - +86.1
+     - +46.4
+     - 0
+     - 0
+     - 25 min
+     - 3.3
+     - pass
    * - ``dct_tau_column``
      - 20,617
      -
@@ -428,15 +428,15 @@ commit 2e46728.
      - not laid out
    * - ``dct_tau_cand``
      - 12,393
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +772.1
+     - +1382.7
+     - +14.0
+     - +11.5
+     - 0
+     - 0
+     - 21 min
+     - 3.8
+     - pass
    * - ``dct_tau_glue``
      - 6,747
      - +997.6
