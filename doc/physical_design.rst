@@ -338,7 +338,7 @@ commit 2e46728.
      - 1 h 07 min
      - 2.9
      - pass
-   * - ``dct_egm_store_first`` (laid out as ``dct_egm_store`` before the shared row store, 6,618 cells now)
+   * - ``dct_egm_store_first`` (laid out from the RTL before the shared row store, whose slice has 6,618 cells)
      - 7,430
      - +300.7
      - +699.7
@@ -349,7 +349,7 @@ commit 2e46728.
      - 35 min
      - 2.9
      - pass
-   * - ``dct_egm_store_last`` (laid out as ``dct_egm_store`` before the shared row store, 6,618 cells now)
+   * - ``dct_egm_store_last`` (laid out from the RTL before the shared row store, whose slice has 6,618 cells)
      - 7,430
      - +292.8
      - +722.4
