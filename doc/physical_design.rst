@@ -450,15 +450,15 @@ commit 2e46728.
      - pass
    * - ``dct_jet_strip_row``
      - 19,440
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +848.2
+     - +1458.1
+     - +34.9
+     - +22.0
+     - 0
+     - 0
+     - 33 min
+     - 5.5
+     - pass
    * - ``dct_jet_strip_sum``
      - 16,247
      - +251.8
