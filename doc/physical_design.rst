@@ -223,18 +223,22 @@ These targets run part of the flow:
 Results
 ~~~~~~~
 
-19 of the 38 layout units pass, 18 have not been laid out and one did not
+27 of the 38 layout units pass, 10 have not been laid out and one did not
 finish. No unit has failed its check. The figures come from ``make
 pnr-<unit>`` and ``make pnr-check``. The cells are counted after synthesis by
 ``make pnr-synth-<unit>``. Time and memory are those of the layout after
 synthesis, on two threads of a shared machine with two to four units at a
-time, so they vary with the load. dct_cfg was laid out with ``SPY_EN=1``, as
-the full build instantiates it, before its last RTL changes (the tau
-parameters, named widths and state enables, and earlier the CANCEL check and
-the CAL bank flop of dct_cfg_swap). ``dct_jet_calib``, ``dct_jet_seed``,
+time, so they vary with the load. ``dct_jet_calib``, ``dct_jet_seed``,
 ``dct_jet_pileup`` and ``dct_sum_cordic_met`` were run from the RTL of the
-first release, which their modules still have, and the two tau units from
-commit 2e46728.
+first release, ``dct_tau_glue`` and
+``dct_tau_store_first`` from commit 2e46728, ``dct_egm_store``,
+``dct_egm_cand``, ``dct_sum_cordic_mht`` and ``dct_jet_strip_sum`` from commit
+ae38742, dct_cfg and ``dct_lnk_store`` from commit 133af72, and the later units
+from commit e1b2e0d. Later changes to the modules of these units are named
+widths, which Yosys proved equivalent module by module, and elaboration checks,
+comments and package constants of the same value. Only ``dct_tau_cand`` got new
+logic, and it was laid out after that change. dct_cfg was laid out with
+``SPY_EN=1``, as the full build instantiates it.
 
 .. list-table::
    :header-rows: 1
@@ -417,15 +421,15 @@ commit 2e46728.
      - pass
    * - ``dct_tau_column``
      - 20,617
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +998.7
+     - +1533.4
+     - +10.9
+     - +10.6
+     - 0
+     - 0
+     - 35 min
+     - 5.9
+     - pass
    * - ``dct_tau_cand``
      - 12,393
      - +772.1

@@ -1720,665 +1720,3 @@ change, so no test checks them there. The same holds for a LANE_MASK write
 near the phase 8 that samples it, where the specification allows either
 crossing but the model knows only one, so the tests keep such writes in
 mid-crossing.
-
-Unit tests
-----------
-
-The hardest units also have a testbench of their own under ``dv/unit``. Each
-one runs the unit alone in Verilator and compares it with a reference written
-from the specification, or, for the checks named below, with Python packages.
-Each entry is one line of ``dv/tests.list``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 42 30
-
-   * - Entry
-     - What it checks
-     - Against
-   * - ``sram_random_fill``, ``sram_zero_fill``
-     - Port timing, read data held until the next read, and the test access
-       port (registry, flip, peek and poke) of the behavioral SRAM model, then
-       random traffic on a wide and a narrow SRAM. The second entry starts
-       from the all-zero fill (``+dct_sram_zero``) instead of random contents
-     - a C++ model of each SRAM's rows and read register
-   * - ``codec``
-     - Encoder, decoder and narrow-write update of the table row code with
-       clean rows, single, adjacent double, symbol and two-symbol errors and
-       3-bit clusters
-     - the C++ codec model
-   * - ``codec_python``
-     - The same vectors on another seed, dumped and checked again
-     - reedsolo and galois (``dv/py/codec_check.py``)
-   * - ``jet_core16``, ``jet_core16_cal3``, ``jet_core8``
-     - dct_jet fed with calibrated rows over 2,000, 1,000 and 1,500 crossings,
-       with random JET tables and uncorrectable JET rows; ``jet_core16_cal3``
-       moves the row stream to a calibration latency of 3 cycles instead of 6,
-       and ``jet_core8`` runs the CORE 8 build
-     - the C++ jet model
-   * - ``jet_window_numpy``
-     - The 9 x 9 sums and the four pile-up strips of 300 crossings
-     - NumPy sliding-window sums (``dv/py/jet_window_check.py``)
-   * - ``egm_core16``
-     - dct_egm over 400 crossings at CORE 16
-     - a SystemVerilog reference that evaluates every core tower with its
-       whole window, not with the row store and column sums of the design
-   * - ``lnk_core16``, ``lnk_core8``
-     - dct_lnk with skews 0 to 4, lock windows and ties, late and dead lanes,
-       FORCE_LOCK and masking, every frame check alone, three bad frames and
-       relock, slips, resync and the orbit wrap; every processed crossing's
-       phase 0, sideband, towers, lane-bad map and error report
-     - a C++ model of the lock, tap and frame check rules
-   * - ``mem_core16``, ``mem_core8``
-     - dct_mem after reset with a request in the first cycle, read-modify-write,
-       in-line correction, the scrub bound, uncorrectable rows, bank clear,
-       the checksum walk, stale corrections, stuck cells, reads of a bank in
-       use with upsets, reset in mid-traffic and random traffic
-     - a C++ model of the table contents and the row code
-   * - ``mem_read_across_swap_core16``, ``mem_cancel_recommit_core16``,
-       ``mem_writeback_after_rmw_core16``, ``mem_protocol_core8``
-     - The three counterexamples of the protocol model (see the protocol
-       model document, Counterexamples and tests), at CORE 16 one entry each
-       and at CORE 8 in one entry
-     - as above
-   * - ``mem_upsets_core8``
-     - The 3-bit upset campaign (see `Upset campaign through the table
-       memory`_)
-     - as above
-   * - ``cordic_random``
-     - dct_cordic over 200,000 MET, MHT and raw vectors
-     - a bit-exact C++ model of the CORDIC steps, and double precision for
-       1% or 2 LSB and one of 144 bins
-   * - ``cordic_numpy``
-     - 100,000 vectors dumped on another seed
-     - NumPy double precision (``dv/py/cordic_check.py``)
-   * - ``mon_unit``, ``mon_unit_s2``
-     - see `Monitor unit test`_
-     - a cycle model of the monitor
-
-``top_netlist`` is not in ``dv/tests.list``. ``make netlist-test`` runs it on
-the CORE 8 testbench to record the trace that the synthesized netlist is
-replayed against. It configures a few table rows over APB and commits them,
-and every frame is compared with the model.
-
-Monitor unit test
------------------
-
-A 32-bit counter cannot saturate in a top-level simulation, and the cases
-where a clear or a W1C meets a new event need exact timing, so
-``dv/unit/mon`` runs dct_mon alone. Two instances with 8-bit and 4-bit counters (3-bit and 2-bit
-lane fields) see the same events, and a cycle model written from `Counters
-and interrupt` in the interface specification predicts every register
-response and ``irq`` in every cycle.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Test
-     - What it covers
-   * - ``mon_unit``, ``mon_unit_s2``
-     - Random events from every source at three densities with random reads,
-       writes, W1C, enable and clear requests, unmapped and read-only
-       accesses; directed cases for a clear two and three cycles after an
-       event, a W1C two and three cycles after an event of its bit, all 36
-       lanes failing every check in one cycle, an increment larger than the
-       4-bit counter, saturation of counters and lane fields with SATURATED
-       and ``irq`` through the mask, every spy status bit, and resets in
-       mid-traffic with a request in the first cycle after each. The run fails
-       when one of these scenarios did not occur.
-
-The 200 commits of the requirements run as five seeds of 40 commits, so that
-each run stays near two minutes at the simulation speed of the full design
-(about 750 cycles a second). A single run of 200 takes ``+crossings=200`` and
-``+max_cycles=2000000`` on the same binary.
-
-Bound checkers and the swap proof
----------------------------------
-
-The checkers in ``rtl/check`` run in every top-level test. Two of them carry
-the rules that the tests above rely on for commits and sorting:
-
-- the dct_srt checker ranks the 64 e/gamma slots itself, each against all the
-  others, and requires the sent list to equal its top 12 in order. It also
-  requires ``egm_srt_valid`` exactly 21 cycles (13 at CORE 8) before the
-  ``jet_all_valid`` of the same crossing, which the sorter's fixed delay
-  assumes;
-- the dct_cfg_swap and dct_cal checkers require the bank pointer to move only
-  at an armed BC0 or a rollback's BC0, the flip to come from the decision
-  registered in the phase 8 that issued the crossing, the phase 0 CAL read to
-  use ``cfg_cal_bank``, the later reads of the crossing its bank, and every
-  row group to carry the bank of its own read as the crossing's tag. Because
-  dct_cal registers its read request a cycle ahead, its checker also requires
-  the request in every cycle to be exactly the one the live phase gives (a
-  read in phases 0 to 7 of a processed crossing, at row ``phase``).
-
-``make formal-swap`` proves the same bank rules without a bound (abc pdr) on
-dct_cfg_swap and dct_cal at CORE 8, with the towers and table data tied to
-zero, free APB commands, walk results and upsets, and a crossing timing that
-follows dct_lnk_timing (phase 8 may hold, BCN and orbit of each issued
-crossing are free). It also proves the registered read request equal to the
-live phase rule. The units after dct_cal take their parameters and JET
-bank from that tag, which the proof does not include.
-
-Codec proofs
-------------
-
-``make formal-codec`` runs SymbiYosys on the harness in ``dv/formal/codec``.
-The decoder is proved on an 8-slot row (5 data and 3 check symbols, 74 bits),
-and the encoder and the narrow write on the 28-slot, 256-bit row of the table
-memory. The decoder's row is any codeword, stated through its syndromes, plus
-one error of the task's shape.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 50 12 24
-
-   * - Task
-     - Property
-     - Row
-     - Engine and depth
-   * - ``single``, ``double``
-     - Any single bit and any two adjacent bits of the row are corrected,
-       with the right data, row and tag after two cycles
-     - 8 slots
-     - smtbmc (Bitwuzla), k-induction at depth 4
-   * - ``symbol``
-     - Any error inside one symbol, with or without one single-bit error, is
-       corrected
-     - 8 slots
-     - as above
-   * - ``two_symbols``
-     - Errors in two symbols are flagged uncorrectable
-     - 8 slots
-     - smtbmc (Bitwuzla), k-induction at depth 3
-   * - ``reach``
-     - Each of the four error kinds reaches the output (cover)
-     - 8 slots
-     - smtbmc, depth 5
-   * - ``encode``
-     - The encoder's row has zero syndromes, a zero Hamming syndrome and
-       overall parity, zero pad bits, and carries its data
-     - 28 slots
-     - ABC ``collapse`` and pdr, without a bound
-   * - ``update``
-     - dct_rs_update applied to the encoding of any data, with any new data
-       and strobes, gives exactly the encoding of the merged data
-     - 28 slots
-     - as above
-
-The encoder and the narrow write are XOR networks with no state. Under smtbmc
-the encoder took 76 s at 5 slots, and the narrow write at 8 slots did not
-finish in 15 minutes while the decoder's row constraints were in its model.
-Their tasks now leave those constraints out, and ABC turns each model into
-BDDs, which stay small for linear functions. The assertion then reduces to
-the constant 0 and pdr proves it in frame 0. Because the checked logic has no
-state, that covers every input without a bound. As a one-off check, a dropped
-check-symbol term and a dropped bit of the overall parity in the encoder, and
-an extra term in the update's output, were each put into a scratch copy of
-the RTL, and each made its task fail. These faults are not part of ``make
-mutants`` and cannot be repeated from the repository.
-
-The same properties run in simulation as bound checkers. ``dct_rs_dec_chk``
-sits on every decoder. ``dct_rs_update_chk`` is bound into dct_mem_maint,
-because the narrow write and its delta encoder have no clock of their own,
-and samples them on the engine's clock, so it runs in the memory unit tests
-and every top-level test. It requires that a codeword stays a codeword after
-a narrow write and that its data are the old data with the strobed bytes
-replaced, and it checks the delta encoder as a narrow write of every byte
-over the all-zero row. The checker computes syndromes and data itself. The
-codec unit test, whose updates and encodes are not clocked, compares them
-with its C++ model instead.
-
-Spy and playback
-----------------
-
-The spy tests (``dv/tb/tests_spy.cpp``) read the rings back through the
-indirect window after each freeze. The model compares every response, and the
-test also compares every word it reads with its own record: the tag with the
-BCN the lane driver sent for that crossing, each input word and valid bit with
-the word the lane driver put on that lane (at the lane's skew) for that
-crossing and word, and each output word with the frame the output monitor saw
-80 cycles after the crossing's word 0 reached the alignment point. The trigger
-crossing is found from the testbench's own timing (the cycle of the TRIGGER
-write, the crossing after an injected bad frame, the datapath read of an
-uncorrectable row, or the result cycle of a failed commit), and the newest
-entry must be the trigger entry plus the post-trigger count.
-
-A whole input ring takes about 200,000 cycles through the window at CORE 8
-(about three minutes of simulation) and half a million in the full build. At
-CORE 8 the capture with count 63 of each capture test (and the single capture
-of ``top_spy_capture_mem_ue``) is read back word by word in full. Every other
-capture reads the oldest, trigger and newest entry and three random entries of
-the input ring, and every entry of the output ring.
-
-The trigger crossings of the MEM_UE and commit-fail sources are exact. In
-``top_spy_capture_mem_ue`` the row is made uncorrectable in the cycle after a
-phase 8, in SRAM row r (3 to 7) of its CAL position, so the datapath read in
-``P0 + r`` finds it first and the event cycle is ``P0 + r + 6``. In
-``top_spy_capture_commit`` the test works out the walk from the COMMIT
-``pready`` C by the rules of `Walk timing`: the grant in ``C + 1``, the first
-read in the first cycle of phases 0 to 7 from ``C + 3``, one read in every
-such cycle for all 128 rows at CORE 8 (272 at CORE 16), and RESULT from
-``I_L + 19``. It reads CFG_STATUS with access cycles ``c - 1`` and ``c + 2``
-(MISMATCH) and ``c - 3`` and c (PAST), the result must show exactly from c,
-and the trigger crossing is the one at the alignment point in c. The model
-times the same events on its own.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 60 16
-
-   * - Test
-     - What it covers
-     - Builds
-   * - ``top_spy_capture_register``
-     - TRIGGER writes with post-trigger counts 0, a random middle value and
-       63, the ring wrapped before the trigger, a second TRIGGER and STOP
-       refused, both rings read back
-     - full, CORE 8
-   * - ``top_spy_capture_lane``
-     - Lane error trigger from a bad CRC with counts 0 and a middle value,
-       loss of alignment from three missing frames with count 63
-     - full, CORE 8
-   * - ``top_spy_capture_mem_ue``
-     - An uncorrectable row of the active CAL bank made right after a phase 8
-       triggers the capture, and the trigger crossing must be the one at the
-       alignment point six cycles after the datapath read of the row
-     - full, CORE 8
-   * - ``top_spy_capture_commit``
-     - Commits that fail with MISMATCH (middle count) and PAST (count 63)
-       trigger the capture; RESULT must show from the cycle the walk timing
-       gives, and the trigger crossing is the one at the alignment point then
-     - full, CORE 8
-   * - ``top_spy_replay``
-     - A captured ring of 64 crossings played on every lane with CAPTURE_OUT
-       gives the captured output frames again, apart from the orbit, the
-       PLAYBACK flag and the CRC, at the same BCN, both as seen and in the
-       output ring; then a loop of 12 entries on a random subset of lanes
-       while the others stay live, stopped in its second pass
-     - full, CORE 8
-   * - ``top_spy_software_playback``
-     - Eight crossings written through the window with bad CRC, wrong BCN,
-       BC0 on the wrong crossing, wrong lane ID, bad marker and a word with
-       valid low on some played lanes; the lane-bad map of every played frame
-       is exactly the lanes with such a frame, and three in a row unalign a
-       lane
-     - full
-   * - ``top_spy_review_case``
-     - Design review, playback at another BCN: a ring captured at BCN 24 to
-       87 of a 100-crossing orbit and played 150 crossings later waits for
-       the stored BCN, starts there, and every played frame passes the link
-       checks and matches the captured one
-     - full
-   * - ``top_spy_no_bcn``
-     - PLAY of a first entry tagged ``0xFFF`` or ``ORBIT_LEN`` is refused,
-       ORBIT_LEN lowered under a waiting playback ends it with NO_BCN, STOP
-       while waiting ends it with STOPPED, and the APB port keeps answering
-     - full
-   * - ``top_spy_lock_lost``
-     - A resync during capture pauses it and it resumes after the relock; a
-       played lane loses its alignment from four bad frames in the ring and a
-       live lane from four missing frames while a subset plays; a resync in
-       mid-pass ends playback with RESYNC and PLAY is refused while unlocked
-     - full
-   * - ``top_spy_reset``
-     - Reset in mid-capture (SPY_STATUS read in the first cycle after it)
-       and in mid-playback of a loop (SPY_CONFIG write in the first cycle);
-       every spy register and tag reads 0 afterwards and a new capture works
-     - full
-   * - ``top_spy_registers``
-     - SLVERR rules of the spy window: commands in the wrong state, two
-       command bits, RO and unmapped offsets, SPY_ADDR out of range, DATA_HI
-       to the output ring, window and setting writes while capture runs,
-       address wrap from entry 63 to 0, STOP without a trigger and STOP at
-       once after ARM
-     - full
-   * - ``top_spy_lite``
-     - CAPS.SPY reads 0 and every spy address answers SLVERR after one wait
-       state, with ``prdata`` 0
-     - lite
-   * - ``top_spy_stop_phases``
-     - ARM and STOP at once, with the ARM access at each of the nine cycles of
-       a crossing, twice: FILLED counts the crossings with word 0 at the
-       alignment point from cycle ``A + 1`` of the ARM to cycle A of the STOP,
-       and the spy freezes at once when there is none
-     - CORE 8
-
-Every spy window access at a word address in the full and CORE 8 builds must
-take exactly five wait states, and one in the lite build or at a misaligned
-address. The latency check of the testbench
-runs on every frame, played ones included.
-
-In the last clean-clone run (see Status_) every spy entry of
-``dv/tests.list`` passed on the full, lite and CORE 8 builds, with every frame
-and every APB response matching the model, every ring word read matching the
-testbench's record and a latency of exactly 72 cycles. ``top_spy_ring_words``
-was added after that run.
-
-Tau finder
-----------
-
-The tau tests (``dv/tb/tests_tau.cpp``) place towers by hand under unity
-tables, so that the tower total T of a tower is the sum of its two raw
-layers. The model compares every frame as usual. On top of that, each test
-works out word 7 of every crossing it planned from `Taus` and `Sorting` of the
-interface specification and checks it: which core towers seed, the record of
-each seed (C3, the N and S strips, C, the 7 x 7 sum W and I give ET, iso and
-side), the rank order and the empty ranks after the last tau. The stimulus is
-built so that only the towers it names can seed, because every other core
-tower is below TAU_SEED_THR or sits in the footprint of a larger tower. When
-a crossing is planned, its seeds are run through the seed rule and its
-expected records are compared with any record that the specification gives
-as a number, so a placement mistake shows up as a test error and not as a
-fault of the design. Where the specification or the design review gives a
-number, such as the worked example's record 0xE14080, the test also looks for
-exactly that record.
-
-The test finds the crossing of a frame from the cycle of its first word. Lane
-0 runs at skew 0, so the first output word of crossing k comes 84 cycles
-after the lanes start sending its word 0 (eight words, four cycles to the
-alignment point and the latency of 72), and the header BCN must match. A
-crossing is checked only when its frame carries the epoch of the
-configuration that the crossing was planned for, and the test fails unless
-every planned crossing has been checked by the end. In a frame whose lane-bad
-map names a lane, the 16 towers of that lane count as zero, and with MEM_UE
-set the four towers of the uncorrectable CAL row count as zero, as
-`Calibration` and `Taus` require. The map and MEM_UE are compared with the
-model like every other field.
-
-The output monitor checks header bit 6 and word 7 against TAU_EN of the build
-in every frame of every test, and each tau test reads ``CAPS.TAU`` after the
-lock.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 50 12 18
-
-   * - Test
-     - What it covers
-     - Review finding
-     - Builds
-   * - ``top_tau_split``
-     - The review's split deposit, T = 60 at core (5, P) with 40 or 60 at
-       (5, P - 2), with and without 20 between them, gives one tau at
-       (5, P) of ET 100, 120 or 140, where P is 8 (4 at CORE 8). The worked
-       example of the specification and its variant with 40 at (5, 6), both
-       four rows lower at CORE 8. Equal-energy pairs at each of the
-       14 offsets of the 3 x 5 footprint give one tau at the upper tower,
-       and pairs at five offsets just outside it give two. The first tower
-       takes each parity of the 2 x 2 blocks, or sits on a core edge with its
-       partner free to fall into the halo, where it cannot seed.
-     - T1
-     - full, CORE 8
-   * - ``top_tau_strip_tie``
-     - N == S at zero and above zero (side 1), N = S + 1 (side 1) and
-       N = S - 1 (side 0), each strip sum spread over its three towers
-     - none
-     - full, CORE 8
-   * - ``top_tau_edges``
-     - Seeds on the four core corners, and one seed 0 to 3 towers in from
-       each edge, with every halo tower nonzero at levels up to 3, 60 and 900
-       and core noise below TAU_SEED_THR
-     - none
-     - full, CORE 8
-   * - ``top_tau_saturated``
-     - Saturated towers everywhere, where nothing seeds because every tower
-       has an equal tower above it. A plateau at 2045 with seeds at 2046
-       (ET 16383). Isolated deposits with C of 16382, 16383, 16384 and
-       24541. Then tables with gain 511 that saturate every tower of a busy
-       crossing. The latency is exactly 72 cycles on every frame.
-     - none
-     - full, CORE 8
-   * - ``top_tau_errors``
-     - A bad frame (CRC, or a word with valid low) in every other crossing
-       on the lane of a seed, of its footprint or of its isolation ring. A
-       masked lane under a seed. An uncorrectable CAL row of the active bank
-       under a seed, its strip or its ring, which the next commit leaves
-       behind in the old bank. At least 20 frames must have a word 7 that
-       differs from the one of the same crossing without the errors.
-     - none
-     - full, CORE 8
-   * - ``top_tau_iso_boundary``
-     - Four parameter sets written to the shadow bank and committed: I at
-       TAU_ISO_FLOOR and one above it, ``I * 128 == C * TAU_ISO_RATIO`` with
-       one more on I or one less on C, the ratio at 0xFF, floor and ratio at
-       0, and the floor at 0xFFFF against I = 65535 and 65536 from corner
-       seeds whose isolation rings reach into the halo
-     - none
-     - full, CORE 8
-   * - ``top_tau_order``
-     - Single-tower seeds on a lattice 2 apart in eta and 3 in phi (up to 48
-       at CORE 16): all of equal ET, where the four lowest slots must win,
-       three ET levels with ties, random ETs, and 0 to 6 seeds, so that the
-       ranks after the last tau are empty
-     - none
-     - full
-   * - ``top_tau_back_to_back``
-     - Random tau-like crossings back to back, with towers only in core rows
-       12 to 15 of one crossing and 1 to 5 of the next (the last 4 and the
-       first 5 core rows at CORE 8). Every tau must come from a row of its
-       own crossing, and at least half of the crossings must give one.
-     - T2
-     - full, CORE 8
-   * - ``top_tau_lite``, ``top_tau_notau``
-     - One to four taus in every crossing under two commits that change the
-       three tau words, so the checksum covers 12 parameter words in both
-       builds. ``CAPS.TAU``, header bit 6 and word 7 follow the build.
-     - T3, T4
-     - lite, CORE 8 without the tau finder
-
-A LANE_MASK write that completes close to the phase 8 in which the mask is
-sampled may apply to either crossing, so ``top_tau_errors`` sets up its mask
-writes in phase 2 and they complete in phase 4.
-
-The build without the tau finder (``build/tb-notau``) is the CORE 8 build
-with the spy left out and TAU_EN = 0. It is part of ``make test`` and of the
-coverage data like the other three.
-
-Every tau entry of ``dv/tests.list`` was run on the tau finder as merged, with
-the project's runner on two jobs, and all 17 passed, with every frame matching
-the model and a latency of exactly 72 cycles on every frame. A full-build
-entry takes 3 to 11 seconds and a CORE 8 entry 1 to 5 seconds. Each tau cover
-point in `Cover points`_ was reached in a CORE 8 run of the test named for it.
-
-Cover points
-------------
-
-``make coverage`` reports every cover property of ``rtl/check/dct_cover.sv``
-(bound into dct_top) and ``rtl/check/dct_spy_cover.sv`` (bound into dct_spy,
-so only in the full and CORE 8 builds) as hit or missed, merged over the four
-testbench builds. A missed point fails the target. The points of the spy and
-the monitor are listed below with the test that must reach them. The earlier
-points of ``dct_cover.sv`` name their tests in the file.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Points
-     - Condition
-     - Test
-   * - ``c_spy_arm``, ``c_spy_trigger_command``, ``c_spy_post_count_0``,
-       ``c_spy_post_count_63``, ``c_spy_trigger_after_wrap``,
-       ``c_spy_last_crossing``
-     - ARM and TRIGGER taken, a trigger taken with post-trigger count 0 and
-       63 and after the ring has wrapped, the last crossing of a count
-       reached
-     - ``top_spy_capture_register``
-   * - ``c_spy_trigger_lane_error``, ``c_spy_trigger_lane_lost``
-     - a lane error or a loss of alignment while its source is enabled and
-       no trigger has been taken
-     - ``top_spy_capture_lane``
-   * - ``c_spy_trigger_mem_ue``
-     - an uncorrectable CAL or JET read with TRIG_MEM_UE set
-     - ``top_spy_capture_mem_ue``
-   * - ``c_spy_trigger_commit_fail``
-     - a failed commit with TRIG_COMMIT_FAIL set
-     - ``top_spy_capture_commit``
-   * - ``c_spy_frozen_after_drain``
-     - the freeze after the output words of the last crossing
-     - ``top_spy_smoke``
-   * - ``c_spy_stop_untriggered``, ``c_spy_stop_empty``,
-       ``c_spy_window_busy``, ``c_spy_setting_busy``,
-       ``c_spy_two_commands``, ``c_spy_address_wrap``
-     - STOP without a trigger, STOP before any crossing was captured (frozen
-       at once), a window read and a SPY_CONFIG write refused while busy, two
-       command bits, SPY_ADDR advancing from the last word of entry 63
-     - ``top_spy_registers``, ``top_spy_stop_phases`` (the STOP before any
-       crossing)
-   * - ``c_spy_pass_start``, ``c_spy_play_done``, ``c_spy_loop_next_pass``,
-       ``c_spy_stop_in_pass``, ``c_spy_capture_out``,
-       ``c_spy_play_lane_subset``
-     - a pass starting at the stored BCN, playback ending with DONE, a loop
-       starting its next pass, STOP during a pass ending with STOPPED, the
-       output of a played crossing recorded, a crossing played on some lanes
-       only
-     - ``top_spy_replay``
-   * - ``c_spy_stop_waiting``, ``c_spy_no_bcn``
-     - STOP while waiting, playback ending with NO_BCN
-     - ``top_spy_no_bcn``
-   * - ``c_spy_capture_cut``, ``c_spy_play_resync``,
-       ``c_spy_play_refused_unlocked``
-     - a captured crossing cut by a resync, playback ending with RESYNC,
-       PLAY refused while unlocked
-     - ``top_spy_lock_lost``
-   * - ``c_spy_reset_capture``, ``c_spy_reset_playback``
-     - reset while capture runs and while playback waits or plays
-     - ``top_spy_reset``
-   * - ``c_spy_window_refused``
-     - an access to the spy window answered with SLVERR in the build without
-       the spy
-     - ``top_spy_lite``
-   * - ``c_tau_split_seed``, ``c_tau_split_refused``
-     - a seed with an equal tower two rows below it, and a tower refused
-       only by an equal tower two rows above it
-     - ``top_tau_split``
-   * - ``c_tau_strip_tie``
-     - equal nonzero strips, N taken
-     - ``top_tau_strip_tie``
-   * - ``c_tau_iso_floor``, ``c_tau_iso_ratio``
-     - I at TAU_ISO_FLOOR, and ``I * 128`` at ``C * TAU_ISO_RATIO``
-     - ``top_tau_iso_boundary``
-   * - ``c_tau_saturated``
-     - C above 16383
-     - ``top_tau_saturated``
-   * - ``c_tau_list_full``
-     - four taus in the list
-     - ``top_random``, ``top_tau_order``
-   * - ``c_mon_w1c_meets_event``, ``c_mon_w1c_clears``, ``c_mon_clear``,
-       ``c_mon_clear_meets_event``, ``c_mon_irq_raised``,
-       ``c_mon_irq_cleared``
-     - a W1C in the same update as an event of its bit, a W1C that clears a
-       bit, MON_CLEAR alone and in the same update as an increment, ``irq``
-       rising and falling
-     - ``mon_irq``
-   * - ``c_mon_reset_irq_high``
-     - reset while ``irq`` is high
-     - ``mon_reset``
-   * - ``c_mon_every_lane_bad``
-     - a bad frame on every lane in one crossing
-     - ``mon_lanes``
-   * - ``c_mon_scrub_pass_a``, ``c_mon_scrub_pass_b``
-     - a completed scrub pass of each bank
-     - ``mon_scrub``
-   * - ``c_mon_wb_dropped``
-     - a correction that is not written back
-     - ``mon_writeback``
-   * - ``c_mon_unmapped``
-     - a monitor access refused by dct_mon itself
-     - ``mon_slverr``
-   * - ``c_mon_spy_triggered``, ``c_mon_spy_frozen``,
-       ``c_mon_playback_done``, ``c_mon_playback_error``
-     - each spy event reaching the monitor status (full and CORE 8 builds)
-     - ``top_spy_capture_register``, ``top_spy_replay``, ``top_spy_no_bcn``
-
-Counter saturation has no top-level point. A 32-bit counter cannot reach its
-maximum in a top-level simulation, so SATURATED and the saturating update of
-dct_mon_counter are reached only by ``mon_unit`` and ``mon_unit_s2`` (see
-`Monitor unit test`_), whose data is not part of ``make coverage``.
-
-Line and branch points that no top-level test can count are listed in
-``dv/coverage/exclusions.tsv`` with their reasons, and ``make coverage`` fails
-when an excluded point of a function or arm rule is hit or its code is gone.
-Two of these rules follow from how Verilator 5.052 counts. A function that is
-only called in localparams and generate conditions runs at elaboration, so
-its counters never move (the constant functions of dct_srt_net,
-dct_lnk_store, dct_lnk_lane and dct_mem_maint, and ``launch_group``, which
-the exclusion matches in every ``rtl/dct_jet_strip*.sv`` file and which now
-lives in dct_jet_strip_row). And an ``if`` or ``else if``
-arm that ends in ``return`` never counts, because Verilator places the
-counter after the arm's last statement and removes it as dead code behind the
-return. A small module with one such function and a copy without the early
-return, built once outside the repository, showed this: the arms of the copy
-counted every call, the arms with ``return`` stayed at 0, and the generated
-C++ had no counter in them. This is why the group 0 and group 1 arms of
-``pick_row`` and ``pick_out_row`` in dct_spy_ring are excluded.
-``top_spy_ring_words`` goes through them. As a one-off check on scratch copies
-of the RTL, each of the four arms was changed in turn to return group 2, and
-``top_spy_ring_words`` failed every time at the first word that the changed
-arm selects. These faults are not part of ``make mutants`` and cannot be
-repeated from the repository.
-
-Running a test
---------------
-
-``make tb-bins`` builds the four testbenches (``build/tb-full``,
-``build/tb-lite``, ``build/tb-core8`` and ``build/tb-notau``), and ``make test``
-runs them with the rest of the suite. A single test runs as, for example::
-
-   build/tb-core8/Vdct_tb +test=top_rollback +seed=16 +verbose
-
-``+crossings=N`` changes the length of a test (the number of commits in
-``top_commit_random``), ``+dump=FILE`` writes the vectors for the NumPy checks
-and ``+phase0=N`` skips the phase 0 measurement.
-
-Status
-------
-
-On commit 01507fd, ``make test JOBS=4`` ran the 176 entries of
-``dv/tests.list`` (151 top-level entries on the full, lite, CORE 8 and notau
-builds, and 25 unit, model and Python entries) and ``make coverage`` merged
-their data. 174 entries passed. The latency was exactly 72 cycles on every
-frame of every top-level entry, and all 384,866 frames matched the model.
-``mon_memory_full`` failed on one APB read of a monitor counter, where the
-model ends the exposure of the rows of a BANK clear too late (see the
-README's known issues), and ``top_stress_wide_s4`` failed its own check that
-every kind of stimulus was reached. The NumPy checks printed a worst MET
-error of 0.51 LSB, a worst MHT error of 0.51 LSB, no phi outside its bin,
-exact ET, HT and jet sums (1,040 crossings, 1,608 jets) and exact tau sums
-(9,570 seeds). Coverage was 926 of 930 line points and 959 of 961 branch
-points, with all 97 cover points hit.
-
-The drain cannot span a relock in a test. A relock waits for the next BC0
-event, at least 16 crossings after the swap crossing, so every drain that a
-resync interrupts has ended before the block locks again.
-
-After that run the model was changed to decide ROLLBACK at a lock and
-shadow writes after a failed commit from the specification, and the stress
-tests were changed to write all 12 PARAM words and to reach every kind of
-stimulus on every seed. The 106 entries that these changes touch (every
-stress, commit, rollback, drain, contend, monitor, spy, link and lane entry
-on the four testbenches, and the two ``mon_unit`` entries) were then run
-with two jobs, and all passed, ``top_stress_wide_s4`` included, so it is no
-longer a known issue. Two more seeds of ``top_stress_wide`` failed on the model: at seed 21
-it counted an uncorrectable row for a table write refused before it reached
-the table, and at seed 29 it locked an orbit before the design because it
-counted a lane by a later BC0 header when a payload word that looked like a
-header came first. Both were fixed in the model, and both seeds are now
-entries of the list (about 10 s of CPU time each). The 153 top-level entries
-of the list and the model self-test were then run again on the fixed model
-with two jobs (1,390 s, 2,550 s of CPU time), and all 154 passed. All
-389,597 frames matched the model, and the latency was exactly 72 cycles on
-every frame of every entry.
-
-Two more meetings are not checked at their boundary. Reads of BCN, ORBIT
-and the LANE_ALIGNED registers meet the phase 0 or the lane event that
-changes them, and the specification does not say which cycle's state they
-return. It gives the cycle for LINK_STATUS.LOCKED, but the model does not
-use it for reads. It leaves BCN and ORBIT open for a cycle either
-side of a phase 0 and the link registers for 16 cycles either side of a
-change, so no test checks them there. The same holds for a LANE_MASK write
-near the phase 8 that samples it, where the specification allows either
-crossing but the model knows only one, so the tests keep such writes in
-mid-crossing.
