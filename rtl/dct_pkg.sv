@@ -38,6 +38,134 @@ package dct_pkg;
   localparam logic [BCN_W-1:0] ORBIT_LEN_RESET = BCN_W'(3564);
   localparam logic [BCN_W-1:0] ORBIT_LEN_MIN = BCN_W'(16);
 
+  // Region geometry as functions of the core edge
+  function automatic int grid_edge(input int core);
+    return core + 2 * HALO;
+  endfunction
+
+  function automatic int lane_count(input int core);
+    return grid_edge(core) * grid_edge(core) / (LANE_PATCH * LANE_PATCH);
+  endfunction
+
+  // Towers of one row group, read in one data phase
+  function automatic int towers_per_cycle(input int core);
+    return grid_edge(core) * grid_edge(core) / DATA_PHASES;
+  endfunction
+
+  // Core rows that one e/gamma, tau or jet step evaluates
+  function automatic int rows_per_step(input int core);
+    return core / DATA_PHASES;
+  endfunction
+
+  // Halo exchange. Directions in the bit order of HX_CTRL.TX_EN and RX_EN, each
+  // naming the side where the neighbour sits.
+  localparam int HX_DELAY = 2;
+  localparam int HX_DIRS = 8;
+  localparam int HX_HOP_W = 5;
+  localparam int HX_HOP_MAX = (1 << HX_HOP_W) - 1;
+  localparam int HX_CORE_DELAY_MAX = HX_DELAY + HX_HOP_MAX;
+  localparam int HX_DIR_ETA_PLUS = 0;
+  localparam int HX_DIR_ETA_MINUS = 1;
+  localparam int HX_DIR_PHI_PLUS = 2;
+  localparam int HX_DIR_PHI_MINUS = 3;
+  localparam int HX_DIR_ETA_PLUS_PHI_PLUS = 4;
+  localparam int HX_DIR_ETA_MINUS_PHI_PLUS = 5;
+  localparam int HX_DIR_ETA_PLUS_PHI_MINUS = 6;
+  localparam int HX_DIR_ETA_MINUS_PHI_MINUS = 7;
+  localparam int HX_DIR_NONE = -1;
+
+  // Deskew span S of each alignment mode: the lock window is S + 1 offsets, the read
+  // point the window's first word plus S, and the relock range taps 0 to 2 * S
+  localparam int DESKEW_SPAN_DUPLICATED = 4;
+  localparam int DESKEW_SPAN_EXCHANGE = 5;
+  localparam int DESKEW_TAPS = 2 * DESKEW_SPAN_EXCHANGE + 1;
+
+  localparam int HX_LANES_MAX = 4 * (CORE_MAX / LANE_PATCH) + 4;
+
+  function automatic int hx_lanes(input int core);
+    return 4 * (core / LANE_PATCH) + 4;
+  endfunction
+
+  function automatic int lane_of_patch(input int core, input int patch_row,
+                                       input int patch_column);
+    return patch_row * (grid_edge(core) / LANE_PATCH) + patch_column;
+  endfunction
+
+  // Core lane forwarded on exchange output index: eta+, eta-, phi+ and phi- with
+  // core/4 lanes each in patch order, then the four diagonals
+  function automatic int hx_source_lane(input int core, input int index);
+    int side;
+    int last;
+    int position;
+    side = core / LANE_PATCH;
+    last = grid_edge(core) / LANE_PATCH - 2;
+    position = index % side;
+    case (index < 4 * side ? index / side : 4 + index - 4 * side)
+      HX_DIR_ETA_PLUS: return lane_of_patch(core, 1 + position, last);
+      HX_DIR_ETA_MINUS: return lane_of_patch(core, 1 + position, 1);
+      HX_DIR_PHI_PLUS: return lane_of_patch(core, last, 1 + position);
+      HX_DIR_PHI_MINUS: return lane_of_patch(core, 1, 1 + position);
+      HX_DIR_ETA_PLUS_PHI_PLUS: return lane_of_patch(core, last, last);
+      HX_DIR_ETA_MINUS_PHI_PLUS: return lane_of_patch(core, last, 1);
+      HX_DIR_ETA_PLUS_PHI_MINUS: return lane_of_patch(core, 1, last);
+      default: return lane_of_patch(core, 1, 1);
+    endcase
+  endfunction
+
+  // Direction of exchange output index
+  function automatic int hx_output_dir(input int core, input int index);
+    int side;
+    side = core / LANE_PATCH;
+    return index < 4 * side ? index / side : 4 + index - 4 * side;
+  endfunction
+
+  // Direction from which a halo lane is received, HX_DIR_NONE for a core lane
+  function automatic int hx_lane_dir(input int core, input int lane);
+    int patches;
+    int patch_row;
+    int patch_column;
+    int eta_side;
+    int phi_side;
+    patches = grid_edge(core) / LANE_PATCH;
+    patch_row = lane / patches;
+    patch_column = lane % patches;
+    eta_side = patch_column == 0 ? -1 : (patch_column == patches - 1 ? 1 : 0);
+    phi_side = patch_row == 0 ? -1 : (patch_row == patches - 1 ? 1 : 0);
+    if (phi_side == 0) begin
+      return eta_side == 0 ? HX_DIR_NONE : (eta_side > 0 ? HX_DIR_ETA_PLUS : HX_DIR_ETA_MINUS);
+    end
+    if (eta_side == 0) begin
+      return phi_side > 0 ? HX_DIR_PHI_PLUS : HX_DIR_PHI_MINUS;
+    end
+    if (phi_side > 0) begin
+      return eta_side > 0 ? HX_DIR_ETA_PLUS_PHI_PLUS : HX_DIR_ETA_MINUS_PHI_PLUS;
+    end
+    return eta_side > 0 ? HX_DIR_ETA_PLUS_PHI_MINUS : HX_DIR_ETA_MINUS_PHI_MINUS;
+  endfunction
+
+  // Lane ID that a halo lane carries when its direction receives through the
+  // exchange: the halo patch moved core/4 patches towards the core in each
+  // coordinate where it lies in the halo
+  function automatic int hx_source_id(input int core, input int lane);
+    int patches;
+    int patch_row;
+    int patch_column;
+    patches = grid_edge(core) / LANE_PATCH;
+    patch_row = lane / patches;
+    patch_column = lane % patches;
+    if (patch_column == 0) begin
+      patch_column = core / LANE_PATCH;
+    end else if (patch_column == patches - 1) begin
+      patch_column = patches - 1 - core / LANE_PATCH;
+    end
+    if (patch_row == 0) begin
+      patch_row = core / LANE_PATCH;
+    end else if (patch_row == patches - 1) begin
+      patch_row = patches - 1 - core / LANE_PATCH;
+    end
+    return lane_of_patch(core, patch_row, patch_column);
+  endfunction
+
   // Word in the alignment register at which the link and the spy sample ORBIT_LEN
   // for the next crossing
   localparam int ORBIT_LEN_WORD = 5;
@@ -213,6 +341,7 @@ package dct_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ORBIT_PRESET = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] REG_BCN = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] REG_ORBIT = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_HX_CTRL = 16'h0038;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_CTRL = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_STATUS = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] REG_COMMIT_CRC = 16'h0048;
