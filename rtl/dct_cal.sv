@@ -8,8 +8,8 @@ module dct_cal
   import dct_pkg::*;
 #(
     parameter  int CORE = 16,
-    localparam int GRID = CORE + 2 * HALO,
-    localparam int TPC  = GRID * GRID / 8,
+    localparam int GRID = grid_edge(CORE),
+    localparam int TPC  = towers_per_cycle(CORE),
     localparam int POS  = GRID * GRID / 32
 ) (
     input logic clk,

@@ -15,8 +15,8 @@ module dct_egm
   import dct_egm_pkg::*;
 #(
     parameter int CORE = 16,
-    localparam int GRID = CORE + 2 * HALO,
-    localparam int TPC = GRID * GRID / 8,
+    localparam int GRID = grid_edge(CORE),
+    localparam int TPC = towers_per_cycle(CORE),
     localparam int EG_SLOTS = CORE * CORE / 4
 ) (
     input logic clk,
@@ -33,7 +33,7 @@ module dct_egm
     output dct_xing_t egm_srt_xing
 );
 
-  localparam int ROWS_PER_STEP = CORE / 8;
+  localparam int ROWS_PER_STEP = rows_per_step(CORE);
   localparam int WINDOW_ROWS = ROWS_PER_STEP + 4;
 
   // At CORE 16 the store keeps 12 rows. A row is overwritten, by group 4
@@ -65,7 +65,7 @@ module dct_egm
   localparam int TOTAL_COLS = CORE + 4;
   localparam int LAYER_COLS = CORE + 2;
   localparam int SLICE_COLS = TOTAL_COLS / STORE_SLICES;
-  localparam int ROWS_PER_GROUP = GRID / 8;
+  localparam int ROWS_PER_GROUP = rows_per_group(CORE);
   localparam int LAYER_ROWS = ROWS_PER_STEP + 2;
 
   dct_tower_t [STORE_SLICES-1:0][ROWS_PER_GROUP-1:0][SLICE_COLS-1:0] slice_row;

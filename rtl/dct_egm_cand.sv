@@ -9,7 +9,7 @@ module dct_egm_cand
   import dct_egm_pkg::*;
 #(
     parameter int CORE = 16,
-    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int ROWS_PER_STEP = rows_per_step(CORE),
     localparam int TOTAL_COLS = CORE + 4,
     localparam int LAYER_COLS = CORE + 2
 ) (

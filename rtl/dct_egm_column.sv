@@ -12,7 +12,7 @@ module dct_egm_column
   import dct_egm_pkg::*;
 #(
     parameter int CORE = 16,
-    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int ROWS_PER_STEP = rows_per_step(CORE),
     localparam int WINDOW_ROWS = ROWS_PER_STEP + 4,
     localparam int LAYER_ROWS = ROWS_PER_STEP + 2,
     localparam int TOTAL_COLS = CORE + 4,

@@ -7,8 +7,8 @@ module dct_jet
   import dct_mem_pkg::JET_POSITIONS;
 #(
     parameter  int CORE      = 16,
-    localparam int GRID      = CORE + 2 * HALO,
-    localparam int TPC       = GRID * GRID / 8,
+    localparam int GRID      = grid_edge(CORE),
+    localparam int TPC       = towers_per_cycle(CORE),
     localparam int JET_SLOTS = CORE * CORE / 16
 ) (
     input  logic                               clk,

@@ -7,7 +7,7 @@ module dct_jet_pileup
   import dct_pkg::*;
 #(
     parameter  int CORE        = 16,
-    localparam int GRID        = CORE + 2 * HALO,
+    localparam int GRID        = grid_edge(CORE),
     localparam int PAIRS       = CORE / 2,
     localparam int PAIR_W      = $clog2(PAIRS),
     localparam int BLOCK_COLS  = CORE / 4,

@@ -7,7 +7,7 @@ module dct_jet_seed
   import dct_pkg::*;
 #(
     parameter  int CORE       = 16,
-    localparam int GRID       = CORE + 2 * HALO,
+    localparam int GRID       = grid_edge(CORE),
     localparam int INNER_ROWS = 10,
     localparam int PAIR_ROWS  = 2
 ) (

@@ -9,7 +9,7 @@ module dct_jet_strip_line
     parameter  int ENTRY_W        = TOWER_ET_W,
     parameter  int WINDOW_ROWS    = 10,
     parameter  int FIRST_ROW      = 0,
-    localparam int GRID           = CORE + 2 * HALO,
+    localparam int GRID           = grid_edge(CORE),
     localparam int ROWS_PER_GROUP = GRID / ROW_GROUPS,
     localparam int PAIRS          = CORE / 2,
     localparam int PAIR_W         = $clog2(PAIRS)

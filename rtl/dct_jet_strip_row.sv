@@ -6,8 +6,8 @@ module dct_jet_strip_row
   import dct_pkg::*;
 #(
     parameter  int CORE           = 16,
-    localparam int GRID           = CORE + 2 * HALO,
-    localparam int TPC            = GRID * GRID / 8,
+    localparam int GRID           = grid_edge(CORE),
+    localparam int TPC            = towers_per_cycle(CORE),
     localparam int ROWS_PER_GROUP = GRID / ROW_GROUPS,
     localparam int PAIRS          = CORE / 2,
     localparam int PAIR_W         = $clog2(PAIRS)

@@ -8,7 +8,7 @@ module dct_mem
   import dct_mem_pkg::*;
 #(
     parameter  int CORE = 16,
-    localparam int GRID = CORE + 2 * HALO,
+    localparam int GRID = grid_edge(CORE),
     localparam int POS  = GRID * GRID / 32
 ) (
     input  logic                                clk,

@@ -9,7 +9,7 @@ module dct_mem_maint
   import dct_mem_pkg::*;
 #(
     parameter  int CORE   = 16,
-    localparam int GRID   = CORE + 2 * HALO,
+    localparam int GRID   = grid_edge(CORE),
     localparam int POS    = GRID * GRID / 32,
     localparam int Slices = POS + JET_POSITIONS,
     localparam int SliceW = $clog2(Slices)

@@ -14,8 +14,7 @@ module dct_mon
     parameter  int CORE         = 16,
     parameter  int COUNT_W      = MON_COUNT_W,
     parameter  int LANE_COUNT_W = MON_LANE_COUNT_W,
-    localparam int GRID         = CORE + 2 * HALO,
-    localparam int LANES        = GRID * GRID / 16
+    localparam int LANES        = lane_count(CORE)
 ) (
     input logic clk,
     input logic rst_n,

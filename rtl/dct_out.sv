@@ -11,8 +11,7 @@ module dct_out
     parameter  int CORE   = 16,
     parameter  bit EGM_EN = 1'b1,
     parameter  bit TAU_EN = 1'b1,
-    localparam int GRID   = CORE + 2 * HALO,
-    localparam int LANES  = GRID * GRID / 16
+    localparam int LANES  = lane_count(CORE)
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,

@@ -57,6 +57,11 @@ package dct_pkg;
     return core / DATA_PHASES;
   endfunction
 
+  // Grid rows of one row group
+  function automatic int rows_per_group(input int core);
+    return grid_edge(core) / DATA_PHASES;
+  endfunction
+
   // Halo exchange. Directions in the bit order of HX_CTRL.TX_EN and RX_EN, each
   // naming the side where the neighbour sits.
   localparam int HX_DELAY = 2;

@@ -10,7 +10,7 @@ module dct_slot_collect
 #(
     parameter int CORE = 16,
     parameter type CAND_T = dct_eg_cand_t,
-    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int ROWS_PER_STEP = rows_per_step(CORE),
     localparam int CAND_SLOTS = CORE * CORE / 4
 ) (
     input logic clk,

@@ -10,8 +10,7 @@ module dct_spy
   import dct_mem_pkg::dct_mem_counts_t;
 #(
     parameter  int CORE  = 16,
-    localparam int GRID  = CORE + 2 * HALO,
-    localparam int LANES = GRID * GRID / 16
+    localparam int LANES = lane_count(CORE)
 ) (
     input logic clk,
     input logic rst_n,

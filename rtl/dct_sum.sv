@@ -9,8 +9,8 @@ module dct_sum
   import dct_trig_pkg::*;
 #(
     parameter  int CORE      = 16,
-    localparam int GRID      = CORE + 2 * HALO,
-    localparam int TPC       = GRID * GRID / 8,
+    localparam int GRID      = grid_edge(CORE),
+    localparam int TPC       = towers_per_cycle(CORE),
     localparam int JET_SLOTS = CORE * CORE / 16
 ) (
     input  logic                          clk,
@@ -28,7 +28,7 @@ module dct_sum
     output dct_xing_t                     sum_out_xing
 );
 
-  localparam int ROWS_PER_GROUP = GRID / 8;
+  localparam int ROWS_PER_GROUP = rows_per_group(CORE);
   localparam int PART_TOWERS = 4;
   localparam int PARTS = CORE / PART_TOWERS;
   localparam int PART_W = TOWER_ET_W + $clog2(PART_TOWERS);

@@ -15,8 +15,8 @@ module dct_tau
   import dct_tau_pkg::*;
 #(
     parameter int CORE = 16,
-    localparam int GRID = CORE + 2 * HALO,
-    localparam int TPC = GRID * GRID / 8,
+    localparam int GRID = grid_edge(CORE),
+    localparam int TPC = towers_per_cycle(CORE),
     localparam int TAU_SLOTS = CORE * CORE / 4
 ) (
     input logic clk,
@@ -33,8 +33,8 @@ module dct_tau
     output dct_xing_t tau_srt_xing
 );
 
-  localparam int ROWS_PER_STEP = CORE / 8;
-  localparam int ROWS_PER_GROUP = GRID / 8;
+  localparam int ROWS_PER_STEP = rows_per_step(CORE);
+  localparam int ROWS_PER_GROUP = rows_per_group(CORE);
   localparam int WINDOW_ROWS = ROWS_PER_STEP + 2 * TAU_ISO_REACH;
   localparam int WINDOW_COLS = CORE + 2 * TAU_ISO_REACH;
   localparam int CLUSTER_COLS = CORE + 2 * TAU_ETA_REACH;

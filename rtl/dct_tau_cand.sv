@@ -13,7 +13,7 @@ module dct_tau_cand
   import dct_tau_pkg::*;
 #(
     parameter int CORE = 16,
-    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int ROWS_PER_STEP = rows_per_step(CORE),
     localparam int WINDOW_COLS = CORE + 2 * TAU_ISO_REACH,
     localparam int CLUSTER_COLS = CORE + 2 * TAU_ETA_REACH
 ) (

@@ -14,10 +14,10 @@ module dct_cover
     parameter  bit EGM_EN    = 1'b1,
     parameter  bit SPY_EN    = 1'b1,
     parameter  bit TAU_EN    = 1'b1,
-    localparam int GRID      = CORE + 2 * HALO,
-    localparam int LANES     = GRID * GRID / 16,
-    localparam int TPC       = GRID * GRID / 8,
-    localparam int ROWS      = TPC / GRID,
+    localparam int GRID      = grid_edge(CORE),
+    localparam int LANES     = lane_count(CORE),
+    localparam int TPC       = towers_per_cycle(CORE),
+    localparam int ROWS      = rows_per_group(CORE),
     localparam int EG_SLOTS  = CORE * CORE / 4,
     localparam int JET_SLOTS = CORE * CORE / 16
 ) (

@@ -6,9 +6,9 @@ module dct_tau_chk
   import dct_tau_pkg::*;
 #(
     parameter int CORE = 16,
-    localparam int GRID = CORE + 2 * HALO,
-    localparam int TPC = GRID * GRID / 8,
-    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int GRID = grid_edge(CORE),
+    localparam int TPC = towers_per_cycle(CORE),
+    localparam int ROWS_PER_STEP = rows_per_step(CORE),
     localparam int WINDOW_ROWS = ROWS_PER_STEP + 2 * TAU_ISO_REACH,
     localparam int WINDOW_COLS = CORE + 2 * TAU_ISO_REACH,
     localparam int CLUSTER_COLS = CORE + 2 * TAU_ETA_REACH,
@@ -123,7 +123,7 @@ module dct_tau_chk
       (cfg_all_params[step_tag_s1].tau_iso_ratio == iso_ratio_q));
 
   // Rows of the last two crossings, as received
-  localparam int ROWS_PER_GROUP = GRID / 8;
+  localparam int ROWS_PER_GROUP = rows_per_group(CORE);
   localparam int HELD_CROSSINGS = 2;
 
   logic receive_parity_q;

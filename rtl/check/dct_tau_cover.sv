@@ -9,7 +9,7 @@ module dct_tau_cover
   import dct_tau_pkg::*;
 #(
     parameter  int CORE          = 16,
-    localparam int ROWS_PER_STEP = CORE / 8,
+    localparam int ROWS_PER_STEP = rows_per_step(CORE),
     localparam int WINDOW_ROWS   = ROWS_PER_STEP + 2 * TAU_ISO_REACH,
     localparam int WINDOW_COLS   = CORE + 2 * TAU_ISO_REACH,
     localparam int BLOCKS        = CORE / 2

@@ -26,8 +26,8 @@ module dct_cfg_swap_fv
 
   localparam int COUNT_W = $clog2(DRAIN_XINGS + 1);
   localparam int CAL_CORE = 8;
-  localparam int CAL_GRID = CAL_CORE + 2 * HALO;
-  localparam int CAL_TPC = CAL_GRID * CAL_GRID / 8;
+  localparam int CAL_GRID = grid_edge(CAL_CORE);
+  localparam int CAL_TPC = towers_per_cycle(CAL_CORE);
   localparam int CAL_POS = CAL_GRID * CAL_GRID / 32;
   localparam int CAL_LATENCY = MEM_RD_LATENCY + 2;
   localparam logic [ORBIT_W-1:0] FUTURE_LIMIT = ORBIT_W'((1 << (ORBIT_W - 1)) - 1);

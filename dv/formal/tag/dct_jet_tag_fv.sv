@@ -12,8 +12,7 @@ module dct_jet_tag_fv
 );
 
   localparam int CORE = 8;
-  localparam int GRID = CORE + 2 * HALO;
-  localparam int TPC = GRID * GRID / 8;
+  localparam int TPC = towers_per_cycle(CORE);
   localparam int JET_SLOTS = CORE * CORE / 16;
   localparam int PAIRS = CORE / 2;
   localparam int READS = CORE * CORE / 32;

@@ -13,8 +13,7 @@ module dct_sum_tag_fv
 );
 
   localparam int CORE = 8;
-  localparam int GRID = CORE + 2 * HALO;
-  localparam int TPC = GRID * GRID / 8;
+  localparam int TPC = towers_per_cycle(CORE);
   localparam int JET_SLOTS = CORE * CORE / 16;
 
   // The MET result leaves the CORDIC after the five stages of the MET path and the 11

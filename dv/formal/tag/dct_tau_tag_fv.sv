@@ -13,8 +13,7 @@ module dct_tau_tag_fv
 );
 
   localparam int CORE = 8;
-  localparam int GRID = CORE + 2 * HALO;
-  localparam int TPC = GRID * GRID / 8;
+  localparam int TPC = towers_per_cycle(CORE);
   localparam int TAU_SLOTS = CORE * CORE / 4;
 
   // Steps start in the cycle after row group first_step_group
