@@ -1,3 +1,4 @@
+rtl/check/dct_rs_chk_pkg.sv
 rtl/check/dct_cal_chk.sv
 rtl/check/dct_cfg_chk.sv
 rtl/check/dct_cfg_swap_chk.sv
@@ -17,6 +18,7 @@ rtl/check/dct_sram_sp_chk.sv
 rtl/check/dct_srt_chk.sv
 rtl/check/dct_sum_chk.sv
 rtl/check/dct_tau_chk.sv
+rtl/check/dct_tag_window.sv
 rtl/check/dct_tag_chk.sv
 rtl/check/dct_tag_bind.sv
 rtl/check/dct_cover.sv

@@ -3,6 +3,7 @@
 // reference result travels in its own two-stage pipeline to be compared with the decoder's.
 module dct_rs_dec_chk
   import dct_rs_pkg::*;
+  import dct_rs_chk_pkg::*;
 #(
     parameter  int ROW_SLOTS  = CODEC_ROW_SLOTS,
     parameter  int ROW_WIDTH  = CODEC_ROW_WIDTH,
@@ -45,62 +46,16 @@ module dct_rs_dec_chk
   end
 
   // Syndrome masks
-  // Bit b of syndrome r is the parity of the row under mask [r][b], the columns of
-  // alpha^(r * (slots - 1 - k)) for slot k. The masks are built at elaboration because a
-  // loop of field multiplications over the slots cost more simulation time than the design.
-  typedef row_t [CHECK_SYMBOLS-1:0][SYMBOL_WIDTH-1:0] syndrome_masks_t;
-  typedef row_t [HAM_POSITION_W-1:0] ham_masks_t;
-
-  function automatic syndrome_masks_t syndrome_masks_build();
-    syndrome_masks_t masks;
-    symbol_t weight;
-    symbol_t column;
-    masks = '0;
-    for (int root = 0; root < CHECK_SYMBOLS; root++) begin
-      for (int slot = 0; slot < ROW_SLOTS; slot++) begin
-        weight = gf_alpha_power(root * (ROW_SLOTS - 1 - slot));
-        for (int in_bit = 0; in_bit < SYMBOL_WIDTH; in_bit++) begin
-          column = gf_mul(symbol_t'(1) << in_bit, weight);
-          for (int out_bit = 0; out_bit < SYMBOL_WIDTH; out_bit++) begin
-            masks[root][out_bit][slot*SLOT_WIDTH+in_bit] = column[out_bit];
-          end
-        end
-      end
-    end
-    return masks;
-  endfunction
-
-  function automatic row_t singles_mask_build();
-    row_t mask;
-    mask = '0;
-    for (int position = 0; position < ROW_SLOTS; position++) begin
-      mask[position*SLOT_WIDTH+SYMBOL_WIDTH] = 1'b1;
-    end
-    return mask;
-  endfunction
-
-  // Bit j of the Hamming syndrome is the parity of the single bits whose position has bit j
-  function automatic ham_masks_t ham_masks_build();
-    ham_masks_t masks;
-    masks = '0;
-    for (int position = 0; position < ROW_SLOTS; position++) begin
-      for (int position_bit = 0; position_bit < HAM_POSITION_W; position_bit++) begin
-        masks[position_bit][position*SLOT_WIDTH+SYMBOL_WIDTH] = position[position_bit];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam syndrome_masks_t SyndromeMasks = syndrome_masks_build();
-  localparam row_t SinglesMask = singles_mask_build();
-  localparam ham_masks_t HamMasks = ham_masks_build();
+  localparam syndrome_masks_t SyndromeMasks = syndrome_masks(ROW_SLOTS);
+  localparam ham_masks_t HamMasks = ham_masks(ROW_SLOTS);
+  localparam row_t SinglesMask = row_t'(singles_mask(ROW_SLOTS));
   localparam row_t PayloadMask = row_t'({PayloadWidth{1'b1}});
 
   function automatic syndromes_t syndromes(input row_t row);
     syndromes_t sums;
     for (int root = 0; root < CHECK_SYMBOLS; root++) begin
       for (int out_bit = 0; out_bit < SYMBOL_WIDTH; out_bit++) begin
-        sums[root][out_bit] = ^(row & SyndromeMasks[root][out_bit]);
+        sums[root][out_bit] = ^(row & row_t'(SyndromeMasks[root][out_bit]));
       end
     end
     return sums;
@@ -109,7 +64,7 @@ module dct_rs_dec_chk
   function automatic logic [HAM_POSITION_W-1:0] ham_syndrome(input row_t row);
     logic [HAM_POSITION_W-1:0] syndrome;
     for (int position_bit = 0; position_bit < HAM_POSITION_W; position_bit++) begin
-      syndrome[position_bit] = ^(row & HamMasks[position_bit]);
+      syndrome[position_bit] = ^(row & row_t'(HamMasks[position_bit]));
     end
     return syndrome;
   endfunction

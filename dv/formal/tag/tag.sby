@@ -25,13 +25,13 @@ prove: abc orpos; pdr -c
 reach: smtbmc yices
 
 [script]
-egm_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_window_pkg.sv dct_egm_pkg.sv dct_cal_layer.sv dct_cal.sv dct_row_store.sv dct_seed_test.sv dct_step_sequence.sv dct_egm_column.sv dct_egm_cand.sv dct_slot_collect.sv dct_egm.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_egm_tag_fv.sv --top dct_egm_tag_fv
+egm_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_window_pkg.sv dct_egm_pkg.sv dct_cal_layer.sv dct_cal.sv dct_row_store.sv dct_seed_test.sv dct_step_sequence.sv dct_egm_column.sv dct_egm_cand.sv dct_slot_collect.sv dct_egm.sv dct_tag_window.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_egm_tag_fv.sv --top dct_egm_tag_fv
 egm_unit: prep -top dct_egm_tag_fv
-tau_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_window_pkg.sv dct_tau_pkg.sv dct_cal_layer.sv dct_cal.sv dct_row_store.sv dct_seed_test.sv dct_step_sequence.sv dct_tau_column.sv dct_tau_cand.sv dct_slot_collect.sv dct_tau.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_tau_tag_fv.sv --top dct_tau_tag_fv
+tau_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_window_pkg.sv dct_tau_pkg.sv dct_cal_layer.sv dct_cal.sv dct_row_store.sv dct_seed_test.sv dct_step_sequence.sv dct_tau_column.sv dct_tau_cand.sv dct_slot_collect.sv dct_tau.sv dct_tag_window.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_tau_tag_fv.sv --top dct_tau_tag_fv
 tau_unit: prep -top dct_tau_tag_fv
-jet_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_mem_pkg.sv dct_cal_layer.sv dct_cal.sv dct_jet_strip_row.sv dct_jet_strip_line.sv dct_jet_strip.sv dct_jet_seed.sv dct_jet_pileup.sv dct_jet_calib.sv dct_jet.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_jet_tag_fv.sv --top dct_jet_tag_fv
+jet_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_mem_pkg.sv dct_cal_layer.sv dct_cal.sv dct_jet_strip_row.sv dct_jet_strip_line.sv dct_jet_strip.sv dct_jet_seed.sv dct_jet_pileup.sv dct_jet_calib.sv dct_jet.sv dct_tag_window.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_jet_tag_fv.sv --top dct_jet_tag_fv
 jet_unit: prep -top dct_jet_tag_fv
-sum_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_trig_pkg.sv dct_cal_layer.sv dct_cal.sv dct_cordic.sv dct_sum.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_sum_tag_fv.sv --top dct_sum_tag_fv
+sum_unit: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_trig_pkg.sv dct_cal_layer.sv dct_cal.sv dct_cordic.sv dct_sum.sv dct_tag_window.sv dct_tag_fv.sv dct_tag_fv_env.sv dct_sum_tag_fv.sv --top dct_sum_tag_fv
 sum_unit: prep -top dct_sum_tag_fv
 sum: cutpoint w:u_sum.cordic_sum_met w:u_sum.cordic_sum_met_phi w:u_sum.cordic_sum_met_et
 
@@ -65,6 +65,7 @@ sum: cutpoint w:u_sum.cordic_sum_met w:u_sum.cordic_sum_met_phi w:u_sum.cordic_s
 ../../../rtl/dct_jet.sv
 ../../../rtl/dct_cordic.sv
 ../../../rtl/dct_sum.sv
+../../../rtl/check/dct_tag_window.sv
 dct_tag_fv.sv
 dct_tag_fv_env.sv
 dct_egm_tag_fv.sv

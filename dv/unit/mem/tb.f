@@ -11,6 +11,7 @@ rtl/dct_mem_slice.sv
 rtl/dct_mem_maint.sv
 rtl/dct_mem.sv
 rtl/check/dct_sram_sp_chk.sv
+rtl/check/dct_rs_chk_pkg.sv
 rtl/check/dct_rs_dec_chk.sv
 rtl/check/dct_rs_update_bind.sv
 rtl/check/dct_rs_update_chk.sv
