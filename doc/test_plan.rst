@@ -1591,7 +1591,8 @@ request cycle and the bank in every request cycle.
 The same stages run in simulation as concurrent assertions of
 ``dct_tag_chk``, bound into the units by ``rtl/check/dct_egm_tag_bind.sv``
 and ``rtl/check/dct_tag_bind.sv``, at both core sizes and on the full width of
-every value. There the JET read is one check (``u_dct_jet_read_tag_chk``, a
+every value. The checker and ``dct_tag_fv`` take the window and its bank from
+the same module, ``dct_tag_window``. There the JET read is one check (``u_dct_jet_read_tag_chk``, a
 read only in the read cycles of a crossing and from its bank). The MET pairing
 runs as ``a_met_schedule`` and ``a_result_met`` of the dct_sum checker.
 

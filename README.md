@@ -225,9 +225,9 @@ and before the checkers and the model's codec were made cheaper, and took
 | The lock and unlock window edges are checked in pieces | One APB master cannot place transfers closer than three cycles, so at the top level a write follows a CANCEL or an uncorrectable read no sooner than U + 2 and a RESYNC no sooner than U, and LINK_STATUS is read no sooner than a + 3. `top_unlock_stop` and `top_lock_fall_*` see the cycle of each result on `irq`, and the unit testbenches `swap_unit` and `cfg_unit` check the cycles in between at the ports of dct_cfg_swap and dct_cfg. They do not reach the end of the window in which a checksum walk keeps an uncorrectable row (`I_L + 5`), whose cycle at the walk port the specification does not give. |
 | The model's lane mask and spy PLAY timing differ from the design by a cycle or two | The design samples LANE_MASK in cycle `A_n + 1` both for the lane checks of crossing n and for the relock at crossing n + 1, where the specification leaves the first open and gives no cycle for the second, and the model takes the mask a cycle earlier. The model accepts or refuses a spy PLAY on its own lock, set in `H + 10`, while LOCKED rises in `H + 12`. No test places a mask write or a PLAY in those cycles. |
 | `dct_jet_calib` relies on the aligner's drain | A phase 8 held while a crossing is in its calibration would drop that crossing. The aligner seeks a lock only after its 79-cycle drain, so no hold meets a crossing in flight, and the bank tag proof of dct_jet assumes the same. |
-| Some schedule constants are derived again in many modules | Nearly every datapath module computes `TPC = GRID * GRID / 8` and `ROWS_PER_STEP = CORE / 8` as local parameters instead of taking them from the packages. |
+| The link units, dct_cfg and dct_top derive the region geometry themselves | They and their checkers compute `GRID`, `LANES` and `TPC` from CORE instead of taking `grid_edge`, `lane_count` and `towers_per_cycle` from dct_pkg, which every other datapath module and checker now uses. The unit testbenches do the same, and the number of CAL positions (`GRID * GRID / 32`) is still derived in dct_cal, dct_mem, dct_mem_maint and their checkers. |
 | The bank tag proofs follow a crossing by its schedule, at CORE 8 only | They prove that dct_egm, dct_tau, dct_jet and dct_sum select the parameters and the JET bank of a crossing's tag in exactly the cycles that the schedule gives them, but that a stage holds that crossing's data is proved only for the MET result of dct_sum and otherwise rests on the model comparison of the top-level tests. CORE 16 runs only in simulation, and that the parameters of a bank in use stay unchanged is left to dct_cfg. |
-| The bank tag proofs and the decoder checkers repeat code | The formal property module of the bank tag proofs (`dv/formal/tag/dct_tag_fv.sv`) repeats about 60 lines of the simulation checker `dct_tag_chk`, the four unit harnesses repeat their set-up, and `dct_rs_dec_chk` and `dct_rs_update_chk` build the same syndrome masks, as the `duplicates` tool lists. |
+| The bank tag proofs and the codec checkers repeat some code | The four unit harnesses of the bank tag proofs repeat their set-up. `dct_tag_chk` and the proofs' property module share `dct_tag_window` but repeat its instance and port list, and `dct_rs_dec_chk`, `dct_rs_update_chk` and the codec proof each keep their own `row_data`, as the `duplicates` tool lists. The syndrome masks of the two checkers come from `dct_rs_chk_pkg`. |
 | The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
 | Coverage counts only the top-level tests, and some line and branch points are excluded | The unit tests do not run on coverage builds. The exclusions are constant functions that run only at elaboration and `return` arms of dct_spy_ring that Verilator 5.052 cannot count, each with its reason in `dv/coverage/exclusions.tsv`. No cover point counts a counter that saturates, although `top_saturate_clear_*` reach it. |
 | A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline`. The cause, probably the random initial state of the two binaries, was not found. |
