@@ -91,8 +91,7 @@ package dct_pkg;
     return 4 * (core / LANE_PATCH) + 4;
   endfunction
 
-  function automatic int lane_of_patch(input int core, input int patch_row,
-                                       input int patch_column);
+  function automatic int lane_of_patch(input int core, input int patch_row, input int patch_column);
     return patch_row * (grid_edge(core) / LANE_PATCH) + patch_column;
   endfunction
 
