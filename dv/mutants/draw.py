@@ -221,6 +221,20 @@ def pool(files):
     return lines
 
 
+def changed_lines(files, revision):
+    """Keys of the lines that git diff shows as added or changed since revision."""
+    keys = set()
+    for path in files:
+        relative = path.relative_to(ROOT).as_posix()
+        result = subprocess.run(["git", "-C", str(ROOT), "diff", "--unified=0", revision, "--", relative],
+                                capture_output=True, text=True, check=True)
+        for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+            start = int(hunk.group(1))
+            count = 1 if hunk.group(2) is None else int(hunk.group(2))
+            keys.update(f"{relative}:{number}" for number in range(start, start + count))
+    return keys
+
+
 def shuffle(items, count=None):
     command = ["shuf", f"--random-source={SEED}"]
     if count is not None:
@@ -252,12 +266,17 @@ def main():
     parser.add_argument("--more", action="store_true", help="add rows to a unit that already has some")
     parser.add_argument("--kind", choices=["control", "datapath"], help="draw only this class, to replace rows")
     parser.add_argument("--list", action="store_true", help="print the eligible lines and draw nothing")
+    parser.add_argument("--changed-since", metavar="REVISION",
+                        help="draw only lines added or changed since this git revision")
     args = parser.parse_args()
 
     files = sorted(Path(name) for name in glob.glob(str(ROOT / args.files)))
     if not files:
         sys.exit(f"draw: no files match {args.files}")
     lines = pool(files)
+    if args.changed_since:
+        changed = changed_lines(files, args.changed_since)
+        lines = {key: value for key, value in lines.items() if key in changed}
 
     if args.list:
         for key, (kind, code, found) in lines.items():
