@@ -344,6 +344,16 @@ because a payload word can look like a header. A BC0 header outside that
 range, on a crossing whose BCN is not 0, or on a masked lane changes no tap. This is how a
 lane relocks and how a lane that slipped within the deskew range follows.
 
+The relock at crossing n takes ``LANE_MASK`` as it is in cycle ``R_n``,
+whatever it was when the headers arrived. That is the value the lane checks
+of crossing ``n - 1`` take, because ``R_n = A_(n-1) + 1`` (see `Frame
+checks`_). A LANE_MASK write with ``A <= R_n - 1`` therefore counts for the
+relock at n, and a later one first for the relock one orbit later. For
+example, a lost lane that is masked while its BC0 header arrives in
+``R_n - 4`` and unmasked by a write with ``A = R_n - 1`` relocks at n and
+reads aligned from ``R_n + 1``. Unmasked with ``A = R_n``, it stays unaligned
+until the next BCN 0 crossing.
+
 A read of LANE_ALIGNED with access cycle t returns the lanes aligned in cycle
 t. The lanes of a lock are aligned from cycle ``H + 12``, and a lane that
 relocks at crossing n from cycle ``R_n + 1``. A lane unaligned by its third
@@ -385,10 +395,16 @@ unaligned. A good frame resets the run.
 A lane is bad for a crossing if it is masked (``LANE_MASK``), unaligned, or
 its frame is bad. A bad lane contributes towers with zero ET and zero flags,
 its bit is set in the crossing's lane-bad map, and its towers are marked
-masked. Masked lanes are still checked and keep their alignment, so unmasking
-takes effect at the next crossing. ``LANE_MASK`` is sampled once per crossing,
-in the phase 8 before its phase 0, so a write that completes within a few
-cycles of that phase 8 can apply to either crossing.
+masked. Masked lanes are still checked and keep their alignment, so an
+unmasked lane is good again in the first crossing that takes it unmasked.
+
+The lane checks of crossing n take ``LANE_MASK`` as it is in cycle
+``A_n + 1``, the phase 8 before its phase 0. That one value decides the
+lane-bad bit, the zero towers and the masked marks of every lane in the
+crossing. A LANE_MASK write with ``A <= A_n`` therefore applies to crossing n
+and a later one first to crossing ``n + 1``. For example, with ``A_n`` in
+cycle 1000, a mask written with ``A = 1000`` makes the lane bad from crossing
+n on, and one written with ``A = 1001`` from crossing ``n + 1`` on.
 
 Resync
 ~~~~~~
@@ -1250,7 +1266,7 @@ valid while ``pready`` is high.
    * - SPY_CTRL
      - more than one of bits [3:0] set (higher bits are ignored); ARM or PLAY
        while the spy is busy; TRIGGER while capture is not running or while
-       TRIGGERED reads 1 in cycle ``A + 1``, where the spy takes the command; PLAY while unlocked or when the tag of entry FIRST
+       TRIGGERED reads 1 in cycle ``A + 1``, where the spy takes the command; PLAY while LOCKED is 0 in cycle ``A + 1`` or when the tag of entry FIRST
        is ``ORBIT_LEN`` or more; STOP while neither capture nor playback runs
    * - SPY_CONFIG, SPY_PLAY, PLAY_LANES_LO, PLAY_LANES_HI, SPY_TAG,
        SPY_DATA_LO, SPY_DATA_HI, SPY_DATA_VALID
@@ -1725,7 +1741,11 @@ Playback
 
 ``SPY_PLAY`` gives the first entry F, the length C (``LENGTH + 1``, 1 to 64),
 LOOP and CAPTURE_OUT. ``PLAY_LANES`` selects the lanes. Writing
-``SPY_CTRL.PLAY`` starts playback in the waiting state. For every crossing n
+``SPY_CTRL.PLAY`` starts playback in the waiting state. The spy takes the
+command in cycle ``A + 1`` and refuses it with SLVERR, changing nothing, when
+LINK_STATUS.LOCKED is 0 in that cycle. After a lock, LOCKED rises in cycle
+``H + 12`` (see `Lock`_), so a PLAY with ``A <= H + 10`` is refused and one
+with ``A >= H + 11`` is accepted. For every crossing n
 with ``R_n >= A + 4``, while waiting, the spy compares the BCN that crossing n
 will have with the tag of entry F. That BCN and the orbit length are the ones
 of crossing n itself, ``BCN(n)`` and ``L_n`` of `Crossing timing`_:
@@ -2373,6 +2393,15 @@ Concurrent requests
        planned
    * - two lanes' BC0 events in one collection
      - counted in the same event
+   * - LANE_MASK write and the lane checks of crossing n
+     - applies to n when ``A <= A_n``, otherwise first to ``n + 1`` (see
+       `Frame checks`_)
+   * - LANE_MASK write and the relock at a BCN 0 crossing n
+     - counts for it when ``A <= R_n - 1``, otherwise first for the relock
+       one orbit later (see `Relock and loss of alignment`_)
+   * - spy PLAY and the rise of LOCKED at a lock
+     - SLVERR when ``A <= H + 10``, accepted when ``A >= H + 11`` (see
+       `Playback`_)
    * - APB access to the rings, tags or window word while capture or
        playback runs
      - SLVERR; the rings are only reached while the spy is not busy
