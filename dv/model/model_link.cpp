@@ -167,10 +167,14 @@ void DctModel::cycle(const LaneInputs& inputs) {
       // L_n is the ORBIT_LEN of cycle R_n - 3, which cycle() sees in R_n - 2
       if (now_ + 2 == lock_r_ + 9 * next_crossing_) next_orbit_len_ = orbit_len_;
       if (now_ == lock_r_ + 9 * next_crossing_) crossing_start(next_crossing_++);
-      while (!arriving_.empty() && arriving_.front().a_cycle == now_) {
+      // The lane checks of crossing n take LANE_MASK of cycle A_n + 1 and the
+      // relock at a BCN 0 crossing n + 1 that of R_(n+1), the same cycle. The
+      // step of A_n + 2 holds it, so both run there, the checks first.
+      while (!arriving_.empty() && arriving_.front().a_cycle + 2 == now_) {
         crossing_check(arriving_.front());
         arriving_.pop_front();
       }
+      if (next_crossing_ > 1 && bcn_ == 0 && now_ == lock_r_ + 9 * (next_crossing_ - 1) + 1) relock_lanes(now_ - 1);
     } else if (now_ > lanes_from_) {
       seek_lock(now_ - 1);
     }
@@ -307,7 +311,6 @@ void DctModel::crossing_start(uint64_t index) {
   } else {
     ++bcn_;
   }
-  if (bcn_ == 0) relock_lanes(now_);
 
   Crossing crossing;
   crossing.index = index;
@@ -342,16 +345,19 @@ void DctModel::relock_lanes(uint64_t r_cycle) {
       uint64_t bit = uint64_t{1} << l;
       bool undone = false;
       for (LaneShow& show : lane_shows_) {
-        if ((show.clear & bit) && show.from > now_) {
+        if ((show.clear & bit) && show.from > r_cycle) {
           show.clear &= ~bit;
           undone = true;
         }
       }
-      if (!undone) show_lanes(now_ + 1, bit, 0);
+      if (!undone) show_lanes(r_cycle + 1, bit, 0);
     }
     lanes_[l].aligned = true;
     lanes_[l].tap = chosen;
     present_tap_[l] = chosen;
+    for (SpyState& spy : spy_) {
+      if (spy.current.active && spy.current.r == r_cycle) spy.current.taps[l] = chosen;
+    }
   }
 }
 
@@ -368,6 +374,13 @@ void DctModel::crossing_check(Crossing crossing) {
       std::array<uint64_t, kFrameWords> words{};
       // failed checks in the order of the monitor's kind counters
       unsigned failed = 0;
+      // A ring word that nothing wrote since reset holds undefined data, and
+      // the frame checks of an aligned lane (masked or not) would judge it.
+      // The specification leaves that outcome open, so the model gives up.
+      if (crossing.playback && ((crossing.play_lanes >> l) & 1u) && spy_problem_.empty() &&
+          !spy_.front().ring.lane_known(crossing.play_entry, l))
+        spy_problem_ = "playback of input entry " + std::to_string(crossing.play_entry) + " lane " +
+                       std::to_string(l) + ", which holds words not written since reset";
       for (int k = 0; k < kFrameWords; ++k) {
         bool valid = false;
         words[k] = lane_word(l, r_cycle - lane.tap + k, valid);

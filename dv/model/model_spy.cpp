@@ -285,15 +285,6 @@ void DctModel::spy_crossing_start(Crossing& crossing, uint64_t r_cycle) {
       crossing.playback = true;
       crossing.play_entry = entry;
       crossing.play_lanes = spy.play_lanes;
-
-      // A ring word that nothing wrote since reset holds undefined data, and
-      // the frame checks of an aligned lane (masked or not) would judge it.
-      // The specification leaves that outcome open, so the model gives up.
-      for (int l = 0; l < lanes_count_ && spy_problem_.empty(); ++l) {
-        if (((spy.play_lanes >> l) & 1u) && lanes_[l].aligned && !spy.ring.lane_known(entry, l))
-          spy_problem_ = "playback of input entry " + std::to_string(entry) + " lane " + std::to_string(l) +
-                         ", which holds words not written since reset";
-      }
     }
     if (spy.play & DCT_SPY_PLAY_CAPTURE_OUT) spy.output_writes.push_back({entry, r_cycle});
     spy.played_any = true;
@@ -463,7 +454,8 @@ ApbResult DctModel::spy_command(SpyState& spy, uint32_t command, uint64_t t) {
       return written();
 
     case DCT_SPY_CTRL_PLAY:
-      if (busy || !locked_ || spy.ring.tags[play_first(spy)] >= orbit_len_) return refused();
+      // refused while LOCKED reads 0 in A + 1, up to H + 11 of a lock
+      if (busy || !shown_locked(t) || spy.ring.tags[play_first(spy)] >= orbit_len_) return refused();
       spy.waiting = true;
       spy.playing = false;
       spy.starting = false;
