@@ -561,6 +561,29 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        ``P0 + 79``. Each read is checked against the rule in the test as well
      - none
      - CORE 8
+   * - ``top_timing_mask_checks``
+     - LANE_MASK of one lane set with every access cycle from ``A_n - 6`` to
+       ``A_n + 6`` and cleared with the same offset from ``A_(n+2)``; the
+       lane-bad bit of crossings ``n - 1`` to ``n + 3`` follows the mask
+       exactly when ``A <= A_n``, checked in the test as well
+     - none
+     - full, CORE 8
+   * - ``top_timing_mask_relock``
+     - Two lanes lost by three bad frames, their BC0 headers of the BCN 0
+       crossing n arriving in ``R_n - 4`` and in ``R_n``, unmasked, and in a
+       second sweep masked, with every access cycle from ``R_n - 6`` to
+       ``R_n + 6``; LANE_ALIGNED_LO in ``R_n + 10`` and the lane-bad bits of
+       n and ``n + 1`` show the relock at n exactly when the write counts
+       (``A <= R_n - 1``), and the lanes relock one orbit later otherwise
+     - none
+     - full, CORE 8
+   * - ``top_timing_play_lock``
+     - SPY_CTRL.PLAY with every access cycle from ``H + 8`` to ``H + 14`` of a
+       lock, each after its own reset; SLVERR, RESULT NONE and no PLAYBACK
+       flag up to ``H + 10``, and from ``H + 11`` a pass on the crossing with
+       the tag of the first entry, result DONE
+     - none
+     - full, CORE 8
    * - ``top_ue_repair``
      - Two-symbol error in a shadow CAL row: commit fails with UE, write and
        read return SLVERR, ROW clear, rewrite, commit, frames compared
@@ -1062,9 +1085,17 @@ walk read and D the cycle in which the post-reset clear is done.
    * - ORBIT_LEN write and a playback decision
      - the same ``L_n`` for the decision and the crossing
      - ``top_link_orbit_len_playback``
-   * - LANE_MASK write and its sample in phase 8
-     - either crossing, the order is free
-     - ``top_stress`` (writes in mid-crossing only); not tested at the sample
+   * - LANE_MASK write and the lane checks of crossing n
+     - applies to n when ``A <= A_n``, otherwise first to ``n + 1``
+     - ``top_timing_mask_checks`` (A from ``A_n - 6`` to ``A_n + 6``),
+       ``top_stress``
+   * - LANE_MASK write and the relock at a BCN 0 crossing n
+     - counts for it when ``A <= R_n - 1``
+     - ``top_timing_mask_relock`` (A from ``R_n - 6`` to ``R_n + 6``, set and
+       cleared), ``top_stress``
+   * - spy PLAY and the rise of LOCKED
+     - SLVERR up to ``A = H + 10``, accepted from ``H + 11``
+     - ``top_timing_play_lock`` (A from ``H + 8`` to ``H + 14``)
    * - two lanes' BC0 headers in one collection
      - counted in the same event
      - ``top_skew``, ``top_link_clear_bc0``, ``lnk_core16``
@@ -1191,9 +1222,12 @@ at the lane words of each cycle one cycle later and takes the decision of
 ``H + 11`` in ``H + 10``, when the LANE_MASK of ``H + 9`` and the FORCE_LOCK
 pending in ``H + 10`` are both known to it.
 
-One meeting is not checked at its boundary. For a LANE_MASK write near the
-phase 8 that samples it the specification allows either crossing but the
-model knows only one, so the tests keep such writes in mid-crossing.
+In the same way the model runs the lane checks of crossing n, and a relock
+at crossing ``n + 1``, in its cycle of ``A_n + 2``, when the LANE_MASK of
+``A_n + 1`` is known to it, and refuses a spy PLAY whose cycle ``A + 1`` comes
+before LOCKED rises. ``top_timing_mask_checks``, ``top_timing_mask_relock``
+and ``top_timing_play_lock`` place the write in every cycle around each of
+these samples.
 
 Unit tests
 ----------
