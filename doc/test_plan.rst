@@ -162,9 +162,8 @@ time meets an armed MEM_UE trigger, or when a commit fails at an unknown
 cycle with the commit-fail trigger armed.
 
 ``top_stress`` keeps its stimulus inside what the model can follow, and
-each limit is written in the test. A LANE_MASK write is placed in the middle
-of a crossing, because a write near phase 8 may apply to either crossing.
-Playback takes a run of entries anywhere in the ring, so it plays older
+each limit is written in the test. A LANE_MASK write has a random access
+cycle, so it meets the lane checks and the relock in any cycle. Playback takes a run of entries anywhere in the ring, so it plays older
 captures, words and tags written through the window, and runs across entry
 63 as well as the last capture. A lane is played only where every word of the
 run has been written since the last reset, by a capture or by software,

@@ -233,12 +233,7 @@ void Stress::lane_mask() {
     mask_ = 0;
     for (int n = pick(rng_, 1, 3); n > 0; --n) mask_ |= uint64_t{1} << pick(rng_, 0, lanes_ - 1);
   }
-  // LANE_MASK is sampled in the phase 8 before a phase 0, and a write that
-  // completes within a few cycles of it may apply to either crossing, so the
-  // write is placed in the middle of a crossing.
-  uint64_t phase8 = bench_.model_base() + bench_.model().last_phase8();
-  uint64_t access = phase8 + 4;
-  while (access < bench_.cycle() + 2) access += 9;
+  uint64_t access = bench_.cycle() + 2 + static_cast<uint64_t>(pick(rng_, 0, 17));
   bench_.apb_at(access, DCT_REG_LANE_MASK_LO, true, static_cast<uint32_t>(mask_));
   log_.add("LANE_MASK " + hex32(static_cast<uint32_t>(mask_)));
 }

@@ -217,13 +217,12 @@ and before the checkers and the model's codec were made cheaper, and took
 | `make netlist-test` has not been run with the tau finder, `make synth-lite` not since it was added, and `make synth` not since `dct_tau_cand` runs one datapath per 2 x 2 block and `dct_tau_column` adds the six rows that the two 7-row column sums of a step share once | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list includes dct_tau. The layouts had the machine's memory. |
 | Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, a line that the draw script skips, so m39 was drawn for the monitor besides it. |
 | CI would take about 35 minutes on two cores at best, more than the half hour CI aims at | The clean-clone run used 4,153 s of CPU time, most of it the simulation of the design in the top-level tests. The bound decoder and narrow-write checkers now evaluate their reference only for valid reads, with syndromes from constant masks, and the model's codec is table driven, which took the run from 7,157 s of CPU time to that figure. The three `top_saturate_clear_*` entries take about 100 s each, because a LANE field needs about 98,300 crossings to pass 65,535 bad frames, and Verilator's assertion control is now the largest single cost of a simulation. A two-core run has not been measured since. |
-| `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | LANE_MASK writes stay in mid-crossing and playback plays a lane only from ring words written since the last reset, because the specification leaves the content of other words open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
+| `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | Playback plays a lane only from ring words written since the last reset, because the specification leaves the content of other words open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
 | The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. With a commit target nearer than the scrub bound the model would also refuse a COMMIT_CRC write after such an uncorrectable read, so those rounds place the target further off. |
 | The model leaves the result of an armed commit that meets a shadow row, which a queued write-back may restore, open until CFG_STATUS shows it, but counts MON_RESULT exactly meanwhile | On one tree `top_stress_wide_s6` read the UE count four cycles before CFG_STATUS showed RESULT UE and expected 0 where the design had counted 1. A change of the testbench's timing gave the seed other stimulus, and it passes on the present tree. A model that follows the scrub pointer and every write-back register removes the open result, but it does not yet time the phase 8s around a lock after a reset released anywhere in the orbit, so it is not in this tree. |
-| `top_stress_wide_s21` fails on a scrub count | On this tree the seed's stimulus reads MEM_CORR of the CAL bank A scrubber (offset 0x264) with access near cycle 19,881, where the model gives 12 and the design 11. The model does not follow the scrub pointer and its scrub counts are worked out from ranges, so the miss is taken to be the model's, but the read was not analysed. |
+| `top_stress_wide_s21` failed on a scrub count | The seed's stimulus read MEM_CORR of the CAL bank A scrubber (offset 0x264) with access near cycle 19,881, where the model gave 12 and the design 11. Since the stress tests write LANE_MASK in any cycle, the seed draws other stimulus and passes, so the entry keeps its mark until the model follows the scrub pointer. The read was not analysed, and the model still works scrub counts out from ranges. |
 | `mon_memory_full` fails its own count of JET reads | The test expects 24 datapath MEM_UE counts of an uncorrectable active JET row under the jet over 24 crossings, and reads 23. The model agrees with the design on every read and frame of the run, so the test's assumption that the jet reads the row in every crossing is taken to fail for this seed's stimulus, which changed with the testbench's timing, but that was not analysed. The CORE 8 entry passes. |
 | The lock and unlock window edges are checked in pieces | One APB master cannot place transfers closer than three cycles, so at the top level a write follows a CANCEL or an uncorrectable read no sooner than U + 2 and a RESYNC no sooner than U, and LINK_STATUS is read no sooner than a + 3. `top_unlock_stop` and `top_lock_fall_*` see the cycle of each result on `irq`, and the unit testbenches `swap_unit` and `cfg_unit` check the cycles in between at the ports of dct_cfg_swap and dct_cfg. They do not reach the end of the window in which a checksum walk keeps an uncorrectable row (`I_L + 5`), whose cycle at the walk port the specification does not give. |
-| The model's lane mask and spy PLAY timing differ from the design by a cycle or two | The design samples LANE_MASK in cycle `A_n + 1` both for the lane checks of crossing n and for the relock at crossing n + 1, where the specification leaves the first open and gives no cycle for the second, and the model takes the mask a cycle earlier. The model accepts or refuses a spy PLAY on its own lock, set in `H + 10`, while LOCKED rises in `H + 12`. No test places a mask write or a PLAY in those cycles. |
 | `dct_jet_calib` relies on the aligner's drain | A phase 8 held while a crossing is in its calibration would drop that crossing. The aligner seeks a lock only after its 79-cycle drain, so no hold meets a crossing in flight, and the bank tag proof of dct_jet assumes the same. |
 | Some schedule constants are derived again in many modules | Nearly every datapath module computes `TPC = GRID * GRID / 8` and `ROWS_PER_STEP = CORE / 8` as local parameters instead of taking them from the packages. |
 | The bank tag proofs follow a crossing by its schedule, at CORE 8 only | They prove that dct_egm, dct_tau, dct_jet and dct_sum select the parameters and the JET bank of a crossing's tag in exactly the cycles that the schedule gives them, but that a stage holds that crossing's data is proved only for the MET result of dct_sum and otherwise rests on the model comparison of the top-level tests. CORE 16 runs only in simulation, and that the parameters of a bank in use stay unchanged is left to dct_cfg. |
