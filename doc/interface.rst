@@ -347,8 +347,9 @@ lane relocks and how a lane that slipped within the deskew range follows.
 The relock at crossing n takes ``LANE_MASK`` as it is in cycle ``R_n``,
 whatever it was when the headers arrived. That is the value the lane checks
 of crossing ``n - 1`` take, because ``R_n = A_(n-1) + 1`` (see `Frame
-checks`_). A LANE_MASK write with ``A <= R_n - 1`` therefore counts for the
-relock at n, and a later one first for the relock one orbit later. For
+checks`_). A LANE_MASK write with access cycle ``A <= R_n - 1`` therefore
+counts for the relock at n, and a later one first for the relock at the next
+BCN 0 crossing. For
 example, a lost lane that is masked while its BC0 header arrives in
 ``R_n - 4`` and unmasked by a write with ``A = R_n - 1`` relocks at n and
 reads aligned from ``R_n + 1``. Unmasked with ``A = R_n``, it stays unaligned
@@ -401,10 +402,11 @@ unmasked lane is good again in the first crossing that takes it unmasked.
 The lane checks of crossing n take ``LANE_MASK`` as it is in cycle
 ``A_n + 1``, the phase 8 before its phase 0. That one value decides the
 lane-bad bit, the zero towers and the masked marks of every lane in the
-crossing. A LANE_MASK write with ``A <= A_n`` therefore applies to crossing n
-and a later one first to crossing ``n + 1``. For example, with ``A_n`` in
-cycle 1000, a mask written with ``A = 1000`` makes the lane bad from crossing
-n on, and one written with ``A = 1001`` from crossing ``n + 1`` on.
+crossing. A LANE_MASK write with access cycle ``A <= A_n`` therefore applies
+to crossing n and a later one first to crossing ``n + 1``. For example, with
+``A_n`` in cycle 1000, a mask written with ``A = 1000`` makes the lane bad
+from crossing n on, and one written with ``A = 1001`` from crossing ``n + 1``
+on.
 
 Resync
 ~~~~~~
@@ -2398,7 +2400,7 @@ Concurrent requests
        `Frame checks`_)
    * - LANE_MASK write and the relock at a BCN 0 crossing n
      - counts for it when ``A <= R_n - 1``, otherwise first for the relock
-       one orbit later (see `Relock and loss of alignment`_)
+       at the next BCN 0 crossing (see `Relock and loss of alignment`_)
    * - spy PLAY and the rise of LOCKED at a lock
      - SLVERR when ``A <= H + 10``, accepted when ``A >= H + 11`` (see
        `Playback`_)
