@@ -11,7 +11,9 @@ nine cycles per crossing of the 40 MHz bunch clock. The calibration and jet
 tables sit in single-port SRAM protected by a Reed-Solomon code with Hamming
 bits between the symbols, with an active and a shadow bank. Software edits the
 shadow bank over APB and commits it at a named orbit, and every output frame
-names the configuration epoch it was computed with.
+names the configuration epoch it was computed with. The block also forwards
+the lanes of its core perimeter to the neighbouring chips, which take them as
+their halo (see `Halo exchange`_).
 
 This page is the contract for the block. A reference model written from it
 must predict every output word, every APB response and the cycle in which it
@@ -57,8 +59,9 @@ Parameters and ports
        mapped and walked.
 
 Derived sizes: ``GRID = CORE + 8``, ``LANES = GRID*GRID/16`` (36 or 16),
-``POS = GRID*GRID/32`` CAL SRAM positions (18 or 8), core eta and phi run
-from 0 to ``CORE-1``.
+``POS = GRID*GRID/32`` CAL SRAM positions (18 or 8), ``HX_LANES =
+4*(CORE/4) + 4`` exchange outputs (20 or 12), core eta and phi run from 0 to
+``CORE-1``. The halo exchange is part of every build.
 
 .. list-table::
    :header-rows: 1
@@ -91,6 +94,16 @@ from 0 to ``CORE-1``.
      - out
      - 2 x 64
      - output words, zero while ``out_valid`` is low
+   * - ``hx_valid``
+     - out
+     - HX_LANES
+     - exchange output valid, forwarded from the source lane (see
+       `Exchange outputs`_)
+   * - ``hx_data``
+     - out
+     - HX_LANES x 64
+     - exchange output words, ``hx_data[j]`` for output j, forwarded whether
+       ``hx_valid`` is high or low
    * - ``paddr``
      - in
      - 16
@@ -161,7 +174,8 @@ A crossing's frame on a lane is nine consecutive valid words.
      - BCN, the crossing number in the orbit
    * - 0
      - [39:32]
-     - lane ID, equal to l
+     - lane ID, equal to l (a halo lane received through the exchange carries
+       the ID of its source lane, see `Source lane IDs`_)
    * - 0
      - [31:0]
      - spare
@@ -247,21 +261,104 @@ crossing, whatever the data, the lane errors or the configuration.
 Phase 0 of crossing n, in which its first CAL rows are read, is cycle
 ``A_n + 2``, so the first output word leaves 70 cycles after that phase 0.
 
-The alignment point is 4 cycles after the start of the lock window (see
-`Lock`_). When a lane arrived at the window's first offset, as it does with
-any skew of 4 or less among the lanes, and that lane presents word 8 of
-crossing n at the input ports in cycle E, then ``A_n = E + 4`` and the output
+The alignment point is S cycles after the start of the lock window, with
+S = 4 in duplicated mode and S = 5 in exchange mode (see `Alignment modes`_
+and `Lock`_). When a lane arrived at the window's first offset and presents
+word 8 of crossing n at its deskew input in cycle E', then ``A_n = E' + S``.
+The earliest lane is at the window's first offset whenever the lanes arrive
+within S cycles of each other.
+
+In duplicated mode the deskew input is the input port. A lane at the window's
+first offset that presents word 8 at its port in cycle E, as one does with any
+skew of 4 or less among the lanes, gives ``A_n = E + 4``, and the output
 starts in cycle ``E + 76``.
+
+In exchange mode a core lane reaches its deskew input K = HX_DELAY + HOP
+cycles after its port, and a halo lane that crossed a link of latency HOP
+reaches it K cycles after its source lane was at the neighbour's port. Let E
+be the cycle in which the earliest detector lane feeding the chip presents
+word 8 of crossing n at the port of the chip that receives it from the
+detector. When that lane is a core lane of this chip, or reaches it over a
+link of latency HOP, it is at the window's first offset, so
+``A_n = E + K + 5`` and the output starts in cycle ``E + HOP + 79``. For the
+same detector timing this is HX_DELAY + HOP + 1 cycles later than in
+duplicated mode.
 
 Link ingest
 -----------
 
+Alignment modes
+~~~~~~~~~~~~~~~
+
+Lane l is a core lane when its patch row ``l / (GRID/4)`` and patch column
+``l % (GRID/4)`` both lie in 1 to ``CORE/4``, and a halo lane otherwise (16
+core and 20 halo lanes at CORE 16, 4 and 12 at CORE 8).
+
+The aligner works in one of two modes. In duplicated mode every lane comes
+from a detector link, the halo lanes included, and the lanes arrive within 4
+cycles of each other. In exchange mode the halo lanes come from the
+neighbours' exchange outputs (see `Halo exchange`_), a fixed number of cycles
+after their source lanes reached the neighbours. Every core lane is then
+delayed by the same amount so that all lanes still arrive close together.
+
+The block keeps an exchange setting X made of a mode and a hop. The mode is
+exchange when HX_CTRL.RX_EN is not zero and duplicated otherwise, and the hop
+is HX_CTRL.HOP. While the block is unlocked and no lock collection is open, X
+follows HX_CTRL with one cycle of lag. X in cycle t is taken from HX_CTRL as
+it is in cycle ``t - 1``, so a write with access cycle A applies from cycle
+``A + 2``. X is held from cycle H of a collection (see `Lock`_) through its
+decision in ``H + 11``, and from a lock until a RESYNC unlocks the block. It
+follows again from cycle ``a + 2`` of the RESYNC write (see `Resync`_). A
+lock therefore takes its mode and hop from HX_CTRL as it is in cycle
+``H - 1``. Reset sets X to duplicated mode with hop 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Duplicated mode
+     - Exchange mode
+   * - deskew span S
+     - 4
+     - 5
+   * - core lane delay K
+     - 0
+     - ``HX_DELAY + hop``, 2 to 33
+   * - lock window
+     - 5 offsets
+     - 6 offsets
+   * - read point
+     - window start + 4
+     - window start + 5
+   * - taps in use
+     - 0 to 8
+     - 0 to 10
+   * - first output word (see `Latency`_)
+     - ``E + 76``
+     - ``E + HOP + 79``
+
+The deskew input of a halo lane in cycle t is its word at the input port in
+cycle t. The deskew input of a core lane is its port word of cycle ``t - K``,
+with the K of X in cycle t, so in duplicated mode every lane enters the
+deskew straight from its port. Here and in the rest of this specification a
+lane word arrives in the cycle in which it is at its lane's deskew input.
+
+With HOP equal to the board's hop latency h, and every exchange link at h or
+``h + 1`` cycles, the lanes arrive within 6 cycles of each other in exchange
+mode (4 of detector skew and 1 of hop spread). A halo lane of a direction
+whose RX_EN bit is clear must be masked in exchange mode. Nothing in the
+block enforces this. Unmasked, such a lane counts like any other lane. A
+detector link on it arrives K cycles before the delayed core lanes, and a
+lane without a link brings no header, so the event usually fails unless
+``FORCE_LOCK`` is pending.
+
 Deskew
 ~~~~~~
 
-Each lane passes through a deskew delay with taps 0 to 4. A lane aligned at
-tap d presents at the alignment point in cycle c the word it received in cycle
-``c - d``, with its valid bit. Words are never reordered or dropped.
+Each lane passes through a deskew delay with taps 0 to 10, of which 0 to 2S
+are used. A lane aligned at tap d presents at the alignment point in cycle c
+the word that arrived in cycle ``c - d``, with its valid bit. Words are never
+reordered or dropped.
 
 Lock
 ~~~~
@@ -273,9 +370,10 @@ cycles after the last processed phase 0), then looks for a BC0 event. A BC0 head
 with valid high, marker 0xBC and BC0 set, on an unmasked lane. The first BC0
 header opens a collection of nine cycles (the cycle of that header and the
 eight after it), and every unmasked lane's BC0 headers in it are recorded by
-arrival offset 0 to 8. The 5-cycle window of offsets ``[w, w+4]`` (w = 0..4)
-holding the most lanes is chosen, the lowest w on a tie. A lane that sends
-more than one BC0 header in the collection counts with its first one.
+arrival offset 0 to 8. The window of S + 1 offsets ``[w, w+S]`` (w = 0 to
+``8 - S``) holding the most lanes is chosen, the lowest w on a tie, with S of
+the collection's mode. A lane that sends more than one BC0 header in the
+collection counts with its first one.
 
 The event locks the block when every unmasked lane is inside the chosen
 window, or when ``LINK_CTRL.FORCE_LOCK`` is pending. Otherwise the event is
@@ -285,10 +383,10 @@ lanes by masking them or by setting ``FORCE_LOCK``. ``FORCE_LOCK`` stays
 pending until it has been used by one event, also across a resync, and reads
 1 meanwhile.
 
-Let H be the cycle in which the first BC0 header of the collection was at the
-input ports. At lock, the read point of the BC0 crossing is ``R = H + w + 4``,
-and each lane of the window is aligned at tap ``R - (its header cycle)``,
-which is 0 to 4. Lanes outside the window stay unaligned. The phase counter
+Let H be the cycle in which the first BC0 header of the collection arrived.
+At lock, the read point of the BC0 crossing is ``R = H + w + S``, and each
+lane of the window is aligned at tap ``R - (its header cycle)``, which is 0
+to S. Lanes outside the window stay unaligned. The phase counter
 is brought into step by holding it in phase 8. While the block is locked, a
 phase 8 is held until the next cycle is ``A_n + 2`` for some crossing n (the
 phase 0 of `Latency`_), so phase 0 falls only in such cycles. This adds 0 to 8
@@ -300,12 +398,14 @@ phase 8, so no operation is cut short. The first crossing processed after lock i
 with BCN 2 (``FIRST_BCN``), and every crossing after it is processed and
 output. Crossings 0 and 1 of the lock orbit produce no output frame.
 
-The lock is decided in cycle ``H + 11``, and LINK_STATUS.LOCKED reads 1 from
-cycle ``H + 12``. With k the lock crossing, whose read point ``R_k`` is R, that is cycle
-``A_k - w``, or ``P0_k - 2 - w``. A read of LINK_STATUS with access cycle t
-returns LOCKED and SEEKING as they are in cycle t, and COMMIT and ROLLBACK
-see LOCKED in the same way. LOCKED then stays 1 until a resync (see
-`Resync`_), even when lanes lose their alignment.
+The lock is decided in cycle ``H + 11`` in both modes, and LINK_STATUS.LOCKED
+reads 1 from cycle ``H + 12``. With k the lock crossing, whose read point
+``R_k`` is R, that is cycle ``A_k + 4 - S - w``, or ``P0_k + 2 - S - w``.
+LINK_STATUS.EXCHANGE reads 1 in the same cycles as LOCKED when the lock was
+made in exchange mode, and 0 otherwise. A read of LINK_STATUS with access
+cycle t returns LOCKED, SEEKING and EXCHANGE as they are in cycle t, and
+COMMIT and ROLLBACK see LOCKED in the same way. LOCKED then stays 1 until a
+resync (see `Resync`_), even when lanes lose their alignment.
 
 A BC0 header counts for the collection when its lane is unmasked in the
 cycle in which the header arrives. The decision takes ``LANE_MASK`` as it is
@@ -323,8 +423,8 @@ its mask with ``A = H + 8`` fails the event, because the lane is then
 unmasked and outside the window. With ``A = H + 9`` the event locks without
 the lane, which relocks at the next BCN 0 crossing.
 
-For example, when the first BC0 header arrives in cycle 1000 and the other
-lanes' headers by cycle 1004, w is 0 and R is 1004. The lock is decided in
+For example, in duplicated mode, when the first BC0 header arrives in cycle
+1000 and the other lanes' headers by cycle 1004, w is 0 and R is 1004. The lock is decided in
 cycle 1011, LOCKED reads 1 from cycle 1012 (``A_k``), and ``P0_k`` is cycle
 1014. A ROLLBACK with access cycle 1011 returns SLVERR because the block is
 unlocked, and one with access cycle 1012 can be accepted and then swaps at
@@ -332,17 +432,44 @@ the BC0 crossing of orbit ``ORBIT_PRESET + 1``. A lock under FORCE_LOCK whose
 fullest window starts at offset 2 has the same H, R = 1006 and ``P0_k`` =
 1016, and LOCKED again rises in cycle 1012.
 
+In exchange mode with HOP = 12, K is 14. Suppose the detector lanes of this
+chip and of its neighbours present the BC0 header at their ports in cycles
+986 to 990, every exchange link takes 12 or 13 cycles, and HX_CTRL held the
+setting in cycle 999. The core lanes then arrive in cycles 1000 to 1004 and
+the halo lanes in cycles 1000 to 1005, so H is 1000, w is 0 and R is 1005. A
+core lane whose header was at its port in cycle 986 takes tap 5, and a halo
+lane whose source sent the header in cycle 990 over a 13-cycle link arrives
+in cycle 1005 and takes tap 0. The lock is decided in cycle 1011, LOCKED and
+EXCHANGE read 1 from cycle 1012, ``A_k`` is 1013 and ``P0_k`` is 1015.
+Crossing 2 of the lock orbit, the first one output, has word 8 at the
+earliest core lane's port in cycle 1012 and its first output word in cycle
+1103 (``E + HOP + 79``). With duplicated links and the same detector timing,
+H would be 986, R 990, and crossing 2 would start leaving in cycle 1088.
+
 Relock and loss of alignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While locked, at every crossing with BCN 0, a lane (aligned or not) whose BC0
-header arrives in cycles ``R-4`` to ``R`` of that crossing's read point R
-takes tap ``R - (arrival cycle)`` from that crossing on. An aligned lane
-whose current tap holds a BC0 header keeps it. Otherwise, with several
-headers in the range, the one that arrived last (the smallest tap) is taken,
-because a payload word can look like a header. A BC0 header outside that
-range, on a crossing whose BCN is not 0, or on a masked lane changes no tap. This is how a
-lane relocks and how a lane that slipped within the deskew range follows.
+header arrives in cycles ``R - 2S`` to ``R`` of that crossing's read point R
+takes tap ``R - (arrival cycle)``, 0 to 2S, from that crossing on. S is the
+one of the lock's mode. An aligned lane whose current tap holds a BC0 header
+keeps it. Otherwise, with several headers in the range, the one that arrived
+last (the smallest tap) is taken, because a payload word can look like a
+header. A BC0 header outside that range, on a crossing whose BCN is not 0, or
+on a masked lane changes no tap. This is how a lane relocks and how a lane
+that slipped within the deskew range follows.
+
+The range reaches S cycles before the window's first offset, so a lane that
+was absent at the lock can join later even when it is the earliest lane of
+the chip. The read point, and with it the latency, does not move. For
+example, a chip in exchange mode locks while the neighbour on its eta- side
+is held in reset, with those halo lanes masked. Its other lanes all arrive
+at offset 0 of the window, so R is ``H + 5`` and every BCN 0 crossing n has
+its headers in cycle ``R_n - 5``. After the neighbour's release, its source
+lanes are 3 cycles earlier at the detector than this chip's core lanes and
+cross links of latency HOP, so their headers arrive in cycle ``R_n - 8``.
+Once software clears their mask, they relock at the next BCN 0 crossing at
+tap 8.
 
 A read of LANE_ALIGNED with access cycle t returns the lanes aligned in cycle
 t. The lanes of a lock are aligned from cycle ``H + 12``, and a lane that
@@ -367,7 +494,9 @@ not checked. The frame is bad for that crossing if any of these holds:
    * - marker
      - word 0 [63:56] is not 0xBC
    * - lane ID
-     - word 0 [39:32] is not l
+     - word 0 [39:32] is not the lane's expected ID, which is l, or for a halo
+       lane whose direction bit of HX_CTRL.RX_EN is set, the ID of its source
+       lane (see `Source lane IDs`_)
    * - BCN
      - word 0 [51:40] differs from the timing generator's BCN for the crossing
    * - BC0
@@ -388,15 +517,17 @@ its bit is set in the crossing's lane-bad map, and its towers are marked
 masked. Masked lanes are still checked and keep their alignment, so unmasking
 takes effect at the next crossing. ``LANE_MASK`` is sampled once per crossing,
 in the phase 8 before its phase 0, so a write that completes within a few
-cycles of that phase 8 can apply to either crossing.
+cycles of that phase 8 can apply to either crossing. HX_CTRL.RX_EN is
+sampled for the lane ID check in the same cycle, so an RX_EN write applies to
+the same crossing as a LANE_MASK write with the same access cycle.
 
 Resync
 ~~~~~~
 
 Writing ``LINK_CTRL.RESYNC`` unaligns every lane, stops the BCN and orbit
 counters and unlocks the block. The resync takes effect in cycle ``a + 1`` of
-a write with access cycle ``a``, and LINK_STATUS.LOCKED reads 0 from cycle
-``a + 2``. Crossings whose phase 0 is at or before
+a write with access cycle ``a``, and LINK_STATUS.LOCKED and EXCHANGE read 0
+from cycle ``a + 2``. Crossings whose phase 0 is at or before
 ``a + 1`` finish and are output, and no later crossing is. The BCN and ORBIT
 registers keep the values of the last processed crossing. A commit or
 rollback whose swap crossing s is still output (``P0_s <= a + 1``) swaps as
@@ -412,6 +543,306 @@ collection. Of these events only the one with ``H = a - 10`` has used a
 pending ``FORCE_LOCK``. That ``FORCE_LOCK`` is used up with it and reads 0,
 so software that needs it sets it again after the resync. The other events
 leave ``FORCE_LOCK`` pending.
+
+Halo exchange
+-------------
+
+Ten chips tile the calorimeter, two or more in eta and a ring in phi. With
+duplicated links the deserializers feed each chip its whole grid from
+detector links, so every halo tower is sent twice. With the halo exchange
+the detector sends each tower once, to the chip whose core holds it. Each
+chip forwards the frames of the core lanes on its perimeter to its
+neighbours, which receive them on their halo lane inputs through a
+serializer, a channel and a deserializer. A chip forwards core lanes only, so
+a fault on one chip or link reaches its direct neighbours and goes no
+further.
+
+A direction names the side on which a neighbour sits. Bit d of HX_CTRL.TX_EN
+and of HX_CTRL.RX_EN belongs to direction d, numbered as in the table below.
+
+Exchange outputs
+~~~~~~~~~~~~~~~~
+
+The outputs are grouped by direction: eta+, eta-, phi+ and phi- with
+``CORE/4`` outputs each, then one output for each diagonal. A side forwards
+the core lanes of the outermost core patch column (eta) or row (phi) on that
+side, in order of increasing patch row for eta and patch column for phi. A
+diagonal forwards the core corner patch on that corner, so a corner patch
+leaves on three outputs. With ``Q = CORE/4`` and ``P = GRID/4``, lane
+``r*P + c`` holds patch row r and column c, and output j of side d has
+position ``i = j - d*Q`` along its side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit d
+     - Direction
+     - Outputs j
+     - Source lane
+     - CORE 16
+     - CORE 8
+   * - 0
+     - eta+
+     - 0 to ``Q - 1``
+     - ``(1 + i)*P + Q``
+     - outputs 0 to 3 from lanes 10, 16, 22, 28
+     - outputs 0, 1 from lanes 6, 10
+   * - 1
+     - eta-
+     - ``Q`` to ``2Q - 1``
+     - ``(1 + i)*P + 1``
+     - outputs 4 to 7 from lanes 7, 13, 19, 25
+     - outputs 2, 3 from lanes 5, 9
+   * - 2
+     - phi+
+     - ``2Q`` to ``3Q - 1``
+     - ``Q*P + 1 + i``
+     - outputs 8 to 11 from lanes 25, 26, 27, 28
+     - outputs 4, 5 from lanes 9, 10
+   * - 3
+     - phi-
+     - ``3Q`` to ``4Q - 1``
+     - ``P + 1 + i``
+     - outputs 12 to 15 from lanes 7, 8, 9, 10
+     - outputs 6, 7 from lanes 5, 6
+   * - 4
+     - eta+ phi+
+     - ``4Q``
+     - ``Q*P + Q``
+     - output 16 from lane 28
+     - output 8 from lane 10
+   * - 5
+     - eta- phi+
+     - ``4Q + 1``
+     - ``Q*P + 1``
+     - output 17 from lane 25
+     - output 9 from lane 9
+   * - 6
+     - eta+ phi-
+     - ``4Q + 2``
+     - ``P + Q``
+     - output 18 from lane 10
+     - output 10 from lane 6
+   * - 7
+     - eta- phi-
+     - ``4Q + 3``
+     - ``P + 1``
+     - output 19 from lane 7
+     - output 11 from lane 5
+
+Output j presents in cycle t the valid bit and the word that its source lane
+presented at the input ports in cycle ``t - 2`` (``HX_DELAY`` = 2), when the
+bit of its direction in TX_EN was set in cycle ``t - 1``. Otherwise
+``hx_valid[j]`` is low and ``hx_data[j]`` is zero. The word is forwarded as
+it was received, with its lane ID and CRC, whether its valid bit was high or
+low.
+
+The outputs take the lane words at the input ports, ahead of playback and of
+every check. They do not depend on the lock, ``LANE_MASK``, the bank clear,
+the frame checks, RESYNC, RX_EN or HOP. A chip that is not yet locked
+therefore forwards its neighbours' halo, and playback on one chip never
+reaches its neighbours. An error on an exchange link is found by the CRC
+check of the receiving chip.
+
+A TX_EN write with access cycle A changes the register from cycle ``A + 1``
+and acts on the outputs from cycle ``A + 2``. A cleared bit holds the outputs
+of its direction at zero and cuts a frame being forwarded, so the neighbour
+sees that frame as bad. After the bit is set again, the first whole frame
+forwarded is the first one whose word 0 is at the input port in cycle A or
+later.
+
+The outputs are zero while ``rst_n`` is low. After the release, with cycle 0
+as in `Reset`_, the port words from cycle 2 on are forwarded, so the outputs
+are zero up to cycle 3 and carry the port word of cycle ``t - 2`` from cycle
+4 on.
+
+Source lane IDs
+~~~~~~~~~~~~~~~
+
+A halo lane is received from the direction of the side on which it lies.
+Column 0 is received from eta-, the last column from eta+, row 0 from phi-,
+the last row from phi+, and a corner patch from its diagonal. The neighbour
+in that direction forwards the lane on its output of the opposite direction
+at the same position along the side. The opposite pairs are eta+ and eta-,
+phi+ and phi-, eta+ phi+ and eta- phi-, and eta- phi+ and eta+ phi-. The
+forwarded frames carry the ID of the source lane on the neighbour.
+
+When the direction bit of a halo lane is set in RX_EN, its lane ID check
+expects the ID of the source patch, which is the halo patch moved ``CORE/4``
+patches towards the core in each coordinate in which it lies in the halo.
+Every other lane, a halo lane whose bit is clear included, expects its own
+number l.
+
+For example, at CORE 16 lane 6 lies at patch row 1 and column 0, on the eta-
+side. Its column moves from 0 to 4, so with RX_EN bit 1 set it expects ID 10
+(row 1, column 4), which the eta- neighbour forwards on output 0, its first
+eta+ output. The corner lane 0 (row 0, column 0) lies on the eta- phi-
+diagonal and moves in both coordinates, to row 4 and column 4. With RX_EN bit
+7 set it expects ID 28, which the neighbour on that diagonal forwards on its
+eta+ phi+ output 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit d
+     - Direction
+     - Halo lanes at CORE 16
+     - Expected IDs at CORE 16
+     - Halo lanes at CORE 8
+     - Expected IDs at CORE 8
+   * - 0
+     - eta+
+     - 11, 17, 23, 29
+     - 7, 13, 19, 25
+     - 7, 11
+     - 5, 9
+   * - 1
+     - eta-
+     - 6, 12, 18, 24
+     - 10, 16, 22, 28
+     - 4, 8
+     - 6, 10
+   * - 2
+     - phi+
+     - 31, 32, 33, 34
+     - 7, 8, 9, 10
+     - 13, 14
+     - 5, 6
+   * - 3
+     - phi-
+     - 1, 2, 3, 4
+     - 25, 26, 27, 28
+     - 1, 2
+     - 9, 10
+   * - 4
+     - eta+ phi+
+     - 35
+     - 7
+     - 15
+     - 5
+   * - 5
+     - eta- phi+
+     - 30
+     - 10
+     - 12
+     - 6
+   * - 6
+     - eta+ phi-
+     - 5
+     - 25
+     - 3
+     - 9
+   * - 7
+     - eta- phi-
+     - 0
+     - 28
+     - 0
+     - 10
+
+Setting up the exchange
+~~~~~~~~~~~~~~~~~~~~~~~
+
+HOP is the hop latency h of the board in cycles, from the exchange output of
+one chip to the lane input of its neighbour through the serializer, channel
+and deserializer in their fixed-latency mode. Every exchange link of the
+system must take h or ``h + 1`` cycles, and the detector lanes must reach
+every chip within 4 cycles of each other. Software sets RX_EN for the
+directions that have a neighbour and HOP to h, and masks every halo lane of a
+direction whose RX_EN bit is clear, such as the lanes beyond the detector's
+eta edge. Those lanes then give zero towers with their lane-bad bits set.
+The next lock runs in exchange mode. A lock keeps its mode and hop until the
+next one, so on a locked block software writes RESYNC after HX_CTRL. TX_EN
+stays all ones in normal running. A chip on duplicated links keeps RX_EN at
+zero and can leave its exchange outputs unconnected.
+
+Faults and changes during traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the table, the sending chip drives an exchange output and the receiving
+chip takes it on its halo lanes. Crossing n is one of the receiving chip's
+crossings, with ``R_n`` as in `Latency`_, and S is that of its lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - the sending chip is reset in mid-traffic
+     - Its exchange outputs are zero while its ``rst_n`` is low and up to its
+       cycle 3. The receiving chip's halo lanes of that direction get words
+       with valid low after the link latency. Every frame that holds such a
+       word is bad (the valid check fails, and usually the marker, BCN, BC0
+       and CRC checks too), so the lane gives zero towers with its lane-bad
+       bit set. After its third bad frame, in crossing m, the lane is
+       unaligned from ``R_(m+1) + 1`` and counted in LANE_LOST. The receiving
+       chip's other lanes and its own exchange outputs are not affected.
+   * - the sending chip is released from reset
+     - From its cycle 4 its outputs carry its port words of cycle 2 on, with
+       the same delay as before the reset, so the lanes reach the receiving
+       chip with their old timing. They relock without software action at
+       the first BCN 0 crossing n whose BC0 header arrives in ``R_n - 2S`` to
+       ``R_n``, and are aligned from ``R_n + 1``.
+   * - TX_EN bit d cleared with access cycle A
+     - The outputs of direction d are zero from cycle ``A + 2``, and the last
+       word forwarded is the port word of cycle ``A - 1``. The receiving chip
+       sees the same as for a reset of the sending chip.
+   * - TX_EN bit d set again with access cycle A
+     - The outputs of direction d carry the port word of cycle ``t - 2``
+       again from cycle ``A + 2``. The receiving chip's lanes relock as after
+       a release. If fewer than three of their frames were bad, they are
+       still aligned at their tap and the first whole frame is good.
+   * - RX_EN written while locked
+     - The lane ID check of the halo lanes of each changed direction expects
+       the new ID from the crossing that samples the new RX_EN (see `Frame
+       checks`_). The mode, the hop, the taps and LINK_STATUS.EXCHANGE stay
+       as the lock set them until the next lock.
+   * - HOP written while locked
+     - Nothing changes until the next lock.
+   * - RX_EN wrong for direction d
+     - Every frame of the halo lanes of direction d fails the lane ID check
+       and is counted in LANE_ID. Those lanes are bad and lose their
+       alignment after three frames, and no other lane is affected by the
+       check. A wrong RX_EN can also change the mode of the next lock. With
+       RX_EN zero on a board that exchanges, the core lanes are not delayed
+       and the halo lanes arrive ``HX_DELAY + h`` or ``HX_DELAY + h + 1``
+       cycles after them. With RX_EN set on a board with duplicated links,
+       the core lanes arrive K cycles after the halo lanes. The event then fails unless the lanes outside the
+       window are masked or ``FORCE_LOCK`` is pending, and under
+       ``FORCE_LOCK`` they stay unaligned.
+   * - HOP differs from the board's h
+     - Relative to the core lanes, the halo lanes arrive ``h - HOP`` cycles
+       later than with the right HOP (earlier when the difference is
+       negative). The event locks only if every unmasked lane still falls in
+       one window of 6 offsets, and otherwise fails unless those lanes are
+       masked or ``FORCE_LOCK`` is pending. A lane left out of the window
+       joins at a BCN 0 crossing when its header arrives in ``R_n - 10`` to
+       ``R_n``. A lane that arrives after the read point stays unaligned until
+       a lock with the right HOP.
+   * - a link's latency is outside h and ``h + 1``
+     - Its lanes arrive earlier or later than planned by the difference. At
+       a lock this acts as a wrong HOP for those lanes alone. When the latency
+       changes while the block is locked, the lane fails its frame checks at
+       its old tap, and at the next BCN 0 crossing n it takes the new tap if
+       its header arrives in ``R_n - 2S`` to ``R_n``, also after it has lost
+       its alignment. A lane that arrives after the read point cannot relock.
+   * - a masked halo lane is unmasked after the lock
+     - While masked, its headers change no tap. Once unmasked, it relocks at
+       the first BCN 0 crossing n whose header arrives in ``R_n - 2S`` to
+       ``R_n`` while it is unmasked, and is aligned from ``R_n + 1``. Until
+       then it is bad and gives zero towers.
+   * - a neighbour is held in reset at the lock
+     - Its lanes bring no header, so the event fails unless they are masked
+       or ``FORCE_LOCK`` is pending. Under ``FORCE_LOCK`` they stay unmasked
+       and relock at the first BCN 0 crossing after the neighbour's release,
+       without software action. Masked, they relock after the mask is
+       cleared, as in the row above. The relock range reaches S cycles before
+       the window's first offset, so the neighbour's lanes join even when its
+       detector lanes are the earliest of the system (see `Relock and loss of
+       alignment`_).
+   * - a word corrupted on one exchange link
+     - Only the receiving chip sees it. The frame fails its CRC check, or
+       another check, so the lane is bad in that crossing and counts one bad
+       frame. The sending chip and its other neighbours are not affected.
 
 Calibration
 -----------
@@ -882,8 +1313,8 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
    * - 0x000
      - ID
      - RO
-     - 0x0DC70001
-     - block identifier and version
+     - 0x0DC70002
+     - block identifier and version (version 2 has the halo exchange)
    * - 0x004
      - CAPS
      - RO
@@ -898,7 +1329,8 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - LINK_STATUS
      - RO
      - 0
-     - [0] LOCKED (see `Lock`_), [1] SEEKING
+     - [0] LOCKED (see `Lock`_), [1] SEEKING, [2] EXCHANGE (locked in
+       exchange mode)
    * - 0x018
      - LANE_MASK_LO
      - RW
@@ -941,6 +1373,11 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - RO
      - 0
      - [23:0] orbit of the processed crossing now in calibration
+   * - 0x038
+     - HX_CTRL
+     - RW
+     - 0x000000FF
+     - [7:0] TX_EN, [15:8] RX_EN, [20:16] HOP (see below)
    * - 0x040
      - CFG_CTRL
      - W1
@@ -1069,6 +1506,36 @@ RESULT of the last commit or rollback, [23:16] EPOCH of the active bank. Bit
 [7] reads 0. A bank clear holds ``pready`` of the write that started it, and
 every transfer waits for the clear after reset, so no read could see a clear
 running.
+
+HX_CTRL controls the halo exchange. It is a plain register, neither banked
+nor covered by the checksum walk, and a write to it is refused only for a
+misaligned address. A write changes the register from cycle ``A + 1``, and
+each field takes effect as the table gives. Bits [31:21] read 0.
+
+.. list-table:: HX_CTRL fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning and when it takes effect
+   * - [7:0]
+     - TX_EN
+     - 0xFF
+     - bit d enables the exchange outputs of direction d; acts on the outputs
+       from cycle ``A + 2`` (see `Exchange outputs`_)
+   * - [15:8]
+     - RX_EN
+     - 0x00
+     - bit d: the halo lanes of direction d are received through the
+       exchange; sampled with ``LANE_MASK`` for the lane ID check of each
+       crossing (see `Frame checks`_), and taken for the mode of each lock
+       (see `Alignment modes`_)
+   * - [20:16]
+     - HOP
+     - 0
+     - hop latency h of the board in cycles, 0 to 31; taken for each lock
+       (see `Alignment modes`_)
 
 .. list-table:: Commit results
    :header-rows: 1
@@ -2373,6 +2840,21 @@ Concurrent requests
        planned
    * - two lanes' BC0 events in one collection
      - counted in the same event
+   * - HX_CTRL write of RX_EN or HOP and a lock event at H
+     - the event uses HX_CTRL as it is in cycle ``H - 1``, so a write with
+       access cycle up to ``H - 2`` counts for it; a later write counts for
+       the next collection when the event is discarded, and for the lock
+       after the next RESYNC when the event locks
+   * - HX_CTRL write of RX_EN or HOP while locked
+     - the alignment keeps the mode and hop of the lock; RX_EN changes the
+       lane ID check from the crossing that samples it
+   * - HX_CTRL write of RX_EN and the frame checks of a crossing
+     - RX_EN is sampled with ``LANE_MASK``, so the write applies to the same
+       crossing as a ``LANE_MASK`` write with the same access cycle
+   * - HX_CTRL write of TX_EN and a frame being forwarded
+     - the outputs change from cycle ``A + 2``, in the middle of the frame if
+       need be; a lock, resync, mask change or playback at the same time has
+       no effect on them
    * - APB access to the rings, tags or window word while capture or
        playback runs
      - SLVERR; the rings are only reached while the spy is not busy
@@ -2425,29 +2907,36 @@ cycle after it.
      - Output and timing
    * - up to ``D - 1``
      - no transfer completes (``pready`` low)
-     - ignored
+     - forwarded from cycle 2, otherwise ignored
      - ``out_valid`` low, phase 8
    * - ``D``
      - the access cycle A of a transfer that waited for the clear
-     - ignored
+     - forwarded, otherwise ignored
      - phase 8
    * - ``D + 1``
      - a register transfer that waited completes (``pready`` high)
-     - ignored
+     - forwarded, otherwise ignored
      - first phase 0
    * - ``D + 2`` on
      - normal
      - used
      - normal
 
-Lane words at the ports in cycles up to ``D + 1`` play no part in anything.
-They open no lock collection, are recorded in none, and never reach the
-alignment point. The first lane word that can take part in alignment is the
-one of cycle ``D + 2`` (``CORE*4 + 4``, 68 at CORE 16 and 36 at CORE 8), the
-cycle after the first APB transfer after reset can complete. A BC0 header in
-cycle ``D + 1`` therefore never opens a collection, and one in cycle ``D + 2``
-does, as described in `Lock`_. Lane data before then, the state of the lanes
-before the reset included, never affects the lock.
+Apart from the exchange outputs, lane words that arrive (see `Alignment
+modes`_) in cycles up to ``D + 1`` play no part in anything. They open no
+lock collection, are recorded in none, and never reach the alignment point.
+The first lane word that can take part in alignment is the one that arrives
+in cycle ``D + 2`` (``CORE*4 + 4``, 68 at CORE 16 and 36 at CORE 8), the
+cycle after the first APB transfer after reset can complete. A BC0 header
+that arrives in cycle ``D + 1`` therefore never opens a collection, and one
+that arrives in cycle ``D + 2`` does, as described in `Lock`_. Lane data
+before then, the state of the lanes before the reset included, never affects
+the lock. In exchange mode the word of a core lane that arrives in cycle
+``D + 2`` was at its port in cycle ``D + 2 - K``, which is cycle 3 or later,
+so it too comes from after the reset. The exchange outputs are zero up to
+cycle 3 and forward the port words of cycle 2 on (see `Exchange outputs`_).
+HX_CTRL resets to 0x000000FF, so every direction forwards and the first lock
+after reset is in duplicated mode unless RX_EN is written first.
 
 An APB transfer that starts in the first cycle after reset, or at any time
 before cycle D, has its access cycle A in cycle D. It then takes the wait
