@@ -4,7 +4,7 @@
 
 #include <stdint.h>
 
-#define DCT_ID_VALUE 0x0DC70001u
+#define DCT_ID_VALUE 0x0DC70002u
 
 /* Registers */
 #define DCT_REG_ID              0x0000u
@@ -19,6 +19,7 @@
 #define DCT_REG_ORBIT_PRESET    0x002Cu
 #define DCT_REG_BCN             0x0030u
 #define DCT_REG_ORBIT           0x0034u
+#define DCT_REG_HX_CTRL         0x0038u
 #define DCT_REG_CFG_CTRL        0x0040u
 #define DCT_REG_CFG_STATUS      0x0044u
 #define DCT_REG_COMMIT_CRC      0x0048u
@@ -120,6 +121,30 @@
 #define DCT_LINK_CTRL_FORCE_LOCK (1u << 1)
 #define DCT_LINK_STATUS_LOCKED   (1u << 0)
 #define DCT_LINK_STATUS_SEEKING  (1u << 1)
+#define DCT_LINK_STATUS_EXCHANGE (1u << 2)
+
+/* HX_CTRL */
+#define DCT_HX_CTRL_TX_EN(dirs)  ((dirs) & 0xFFu)
+#define DCT_HX_CTRL_RX_EN(dirs)  (((dirs) & 0xFFu) << 8)
+#define DCT_HX_CTRL_HOP(h)       (((h) & 0x1Fu) << 16)
+#define DCT_HX_CTRL_GET_TX_EN(v) ((v) & 0xFFu)
+#define DCT_HX_CTRL_GET_RX_EN(v) (((v) >> 8) & 0xFFu)
+#define DCT_HX_CTRL_GET_HOP(v)   (((v) >> 16) & 0x1Fu)
+#define DCT_HX_CTRL_RESET        0x000000FFu
+#define DCT_HX_HOP_MAX           31u
+#define DCT_HX_DELAY             2u
+
+/* Halo exchange directions, bit d of TX_EN and RX_EN */
+#define DCT_HX_DIR_ETA_PLUS            (1u << 0)
+#define DCT_HX_DIR_ETA_MINUS           (1u << 1)
+#define DCT_HX_DIR_PHI_PLUS            (1u << 2)
+#define DCT_HX_DIR_PHI_MINUS           (1u << 3)
+#define DCT_HX_DIR_ETA_PLUS_PHI_PLUS   (1u << 4)
+#define DCT_HX_DIR_ETA_MINUS_PHI_PLUS  (1u << 5)
+#define DCT_HX_DIR_ETA_PLUS_PHI_MINUS  (1u << 6)
+#define DCT_HX_DIR_ETA_MINUS_PHI_MINUS (1u << 7)
+#define DCT_HX_DIR_ALL                 0xFFu
+#define DCT_HX_LANES(core)             (4u * ((core) / 4u) + 4u)
 
 /* CFG_CTRL */
 #define DCT_CFG_CTRL_COMMIT   (1u << 0)
