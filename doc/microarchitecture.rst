@@ -344,6 +344,63 @@ the three cycles before the decision change the crossing but not the
 prediction. The copy is loaded only while locked. The crossings right after a
 lock cannot wrap, because ORBIT_LEN is at least 16.
 
+Halo exchange
+-------------
+
+dct_lnk_hx sits inside dct_lnk and sees the lane words at the ports, ahead of
+the mode mux, the deskew, playback and the checks. It holds the repeater that
+drives the exchange outputs and the delay line of the core lanes.
+
+The repeater is two register stages. The input register takes the core lanes
+on the perimeter of the core straight from the ports (the inner core lanes at
+CORE 16 are not forwarded and get no register). Each exchange output then has
+an output register of its own, which loads its source lane's word when the
+output's TX_EN bit is set and zero otherwise, so an output carries the port
+word of two cycles earlier. Both stages load in every cycle and have the
+asynchronous reset. They leave reset with the synchronized reset, two cycles
+after the release at the port, which gives the zero outputs up to cycle 3 of
+the specification.
+
+The core-lane delay is a circular buffer of 64 rows in ``dct_sram_tp``, the
+one-read, one-write RAM wrapper. A row holds the valid bit and word of every
+core lane, 16 x 65 bits at CORE 16. The buffer is written in every cycle from
+reset, straight from the ports, and read ``hop + 1`` rows behind the write
+pointer. The RAM's read register adds the last cycle, so a word leaves
+``HX_DELAY + hop`` cycles after it was at its port. We write from the ports
+and not from the input register so that even hop 0 reads a row written a
+cycle earlier and never the row being written. A fill counter from reset keeps
+the delayed words at zero until the row being read has been written since the
+reset. With ``DCT_ASAP7_MACROS`` the wrapper maps the array onto
+``fakeregfile_64x64`` macros side by side across the width (17 at CORE 16),
+and an array of 4,096 bits or less stays in flops. The behavioural model
+fills the array with random data at time 0 and inverts the read word after a
+cycle without a read or on a read of the row being written, so a user that
+samples it then sees wrong data.
+
+The delay line carries no code of its own. A flipped bit in it reaches the
+deskew with its lane word and fails that frame's CRC or valid check, like an
+error on the link.
+
+In dct_lnk the deskew input of a core lane is a mux between its port word and
+its delayed word, and the held mode of the exchange setting drives the select.
+Halo lanes always come from the ports. The setting is a mode flop and a hop
+flop in ``dct_lnk_align``. They load from HX_CTRL while the aligner is
+unlocked and has no collection or decision under way, and in the cycle in
+which a RESYNC takes effect. They hold from the first header of a collection
+to its decision, and while locked.
+
+The deskew line of every lane grows to ten registers, so together with the
+deskew input it offers taps 0 to 10. A lock loads taps 0 to S. At a BCN 0
+crossing the relock looks at positions 0 to 2S, which are positions 0 to 8 in
+duplicated mode and all eleven in exchange mode. The aligner compares the
+collected headers against windows of both widths, and the held mode picks
+one.
+
+A halo lane compares the lane ID of word 0 with its own number and with its
+source ID when word 0 reaches the alignment register. RX_EN picks one of the
+two results at the verdict of word 8, in the same cycle as ``LANE_MASK``, so
+an RX_EN write needs no new compare.
+
 Swap point
 ----------
 
