@@ -216,3 +216,70 @@ of the block as built. The plan was fixed as each row states.
        ``top_rollback_tau_full`` and ``top_rollback_tau_core8``, and the walk
        timing of ``top_contend_check_decision``,
        ``top_contend_walk_recommit`` and ``top_spy_capture_commit``
+
+Halo exchange
+-------------
+
+The halo exchange changed the architecture as well, so its plan was reviewed
+in the same way, against the requirements, the plan and the link ingest
+sections of the interface specification as built. The plan was fixed as each
+row states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The plan allowed 0 or 1 board cycle per exchange hop, but an exchange
+       link runs through a serializer, a channel and a deserializer like any
+       lane and takes about 10 cycles or more. A halo header then arrives at
+       offset 4 + 2 + 10 = 16, past the nine-cycle collection, so the chip
+       never locks with the halo unmasked, and under FORCE_LOCK the halo
+       lanes stay unaligned.
+     - high
+     - The board's hop latency h goes into HX_CTRL.HOP (0 to 31), and every
+       link takes h or h + 1 cycles. In exchange mode every core lane passes
+       a delay of HX_DELAY + HOP cycles ahead of the deskew, so all lanes land
+       in a window of 6 offsets.
+     - ``top_hx_hop_small_core8`` and ``top_hx_hop_small_full`` (HOP 0 and 1),
+       ``top_hx_hop_large_core8`` and ``top_hx_hop_large_full`` (HOP 24 and
+       31), each with h + 1 on some halo lanes and the output at
+       ``E + HOP + 79``, ``top_hx_write_locked_core8`` and
+       ``top_hx_write_locked_full`` (a lock with HOP 9 on a hop of 3 fails,
+       the right HOP locks), ``hx_core16`` and ``hx_core8`` (the delay at
+       every hop)
+   * - Chip A locks while neighbour B is held in reset, with B's lanes masked
+       or under FORCE_LOCK. A's lanes arrive at detector offset 3 and B's
+       source lanes at 0, so after B's release its halo headers reach A two
+       cycles before A's anchor, outside the relock range. The lanes stay
+       zero and flagged until a resync, which cuts A's crossings. Any lane
+       absent at the lock that is earlier than the anchor has the same
+       problem in duplicated mode.
+     - high
+     - Taps 0 to 2S on every lane (S = 4 duplicated, 5 exchange) and a relock
+       range of the 2S + 1 cycles up to the read point. The read point and
+       the latency do not move. A masked lane relocks after it is unmasked.
+     - ``top_hx_join_core8`` and ``top_hx_join_full`` (a lane absent at the
+       lock, masked or forced past, sends S cycles before the anchor and is
+       aligned at tap 2S from the next BCN 0 crossing in both modes, with
+       frames equal to the model and the latency unchanged),
+       ``top_hx_unmask_core8`` and ``top_hx_unmask_full``, ``lnk_core16`` and
+       ``lnk_core8`` (joins at tap 2S in both modes)
+   * - Moving the read point to the window's first word plus 7 in both modes
+       sends the output of a chip on duplicated links at E + 79, 75 cycles
+       after the last word any of its lanes can deliver, and every E + 76
+       test fails.
+     - medium
+     - The mode is taken from RX_EN at each lock. Duplicated links keep the
+       5-offset window and the read point at the window's first word plus 4
+       (E + 76). Exchange mode uses the core-lane delay, a 6-offset window
+       and the read point at the first word plus 5.
+     - ``top_hx_duplicated_latency_core8`` and
+       ``top_hx_duplicated_latency_full`` (E + 76 at skews 0 and 4, also
+       with HOP set and RX_EN zero), ``top_hx_latency_core8`` and
+       ``top_hx_latency_full`` (exchange mode at skew 0 and at the full
+       window, ``E + HOP + 79``), and the latency check of every top-level
+       test, which counts from the S of the lock
