@@ -23,8 +23,10 @@ transfer to the model and then compares.
      - What it does
    * - Lane driver
      - Builds lane frames with the CRC-16 of the specification from a tower
-       grid per crossing. Each lane has its own skew (0 to 4 cycles) and can
-       slip to a larger skew. Errors are injected per lane and crossing: bad
+       grid per crossing. Each lane has its own skew (0 to 4 cycles from the
+       detector, about 40 for a halo lane sent through a neighbour) and can
+       slip to a larger skew. A halo lane can carry the lane ID of its source
+       lane. Errors are injected per lane and crossing: bad
        CRC, bad marker, wrong BCN, BC0 missing, BC0 on a crossing with BCN
        other than 0, wrong lane ID, one word with valid low, and a whole frame
        missing (loss of signal). A lane can also start late or stay dead.
@@ -44,10 +46,16 @@ transfer to the model and then compares.
        lanes with the model's frame for that exact cycle.
    * - Latency check
      - Independent of the model. The testbench knows in which cycle each lane
-       sent word 8 of each crossing, so it takes the earliest lane of the lock
-       window, adds 4 cycles for the alignment point and requires every frame
-       to start exactly 72 cycles later. The minimum and maximum seen are
-       printed.
+       sent word 8 of each crossing, so it takes the earliest deskew input of
+       the lock window (a core lane's port cycle plus K in exchange mode),
+       adds S cycles of the lock for the alignment point and requires every
+       frame to start exactly 72 cycles later. The minimum and maximum seen
+       are printed.
+   * - Exchange monitor
+     - Samples ``hx_valid`` and ``hx_data`` in every cycle and compares them
+       with the model's exchange outputs of that cycle. The first difference
+       fails the test with the cycle, the output and both values. A test also
+       fails when no exchange word with valid high was compared.
    * - Upsets
      - Bits are flipped in the behavioral SRAM models by SRAM number, row and
        physical bit through the test access port, and the same flip is given
@@ -75,7 +83,7 @@ Frames).
 
 The first lock of every run checks the design against this. Its lanes have
 skews of 1 to 4 cycles. The testbench works out ``R`` of the lock from the
-earliest lane of the window plus 4 cycles and fails if the model's lock read
+earliest deskew input of the window plus S cycles and fails if the model's lock read
 point differs from it by anything but whole crossings. It then reads the BCN
 register once per crossing with access cycles ``A_n`` to ``A_n + 8``, and
 the test fails unless ``A_n + 2`` is the first of them to return the BCN of
@@ -1957,6 +1965,103 @@ the project's runner on two jobs, and all 17 passed, with every frame matching
 the model and a latency of exactly 72 cycles on every frame. A full-build
 entry takes 3 to 11 seconds and a CORE 8 entry 1 to 5 seconds. Each tau cover
 point in `Cover points`_ was reached in a CORE 8 run of the test named for it.
+
+Halo exchange
+-------------
+
+Every top-level test compares the exchange outputs with the model in every
+cycle (see `Testbench`_), so the forwarding is checked in all of them, in
+duplicated mode too. The exchange tests (``dv/tb/tests_hx.cpp``) then look at
+one chip as its neighbours see it. The lane driver sends a halo lane of a
+direction with RX_EN set as the neighbour's exchange link would deliver it:
+the frames of its source patch with the source's lane ID, ``HX_DELAY + h``
+cycles after the detector timing of the source, plus one cycle on a link of
+latency ``h + 1``. Each test runs on the CORE 8 build (``_core8``) and on the
+full build (``_full``). Output frames are checked for their cycle, counted in
+whole crossings from the first output word that the latency rule of the
+specification gives, for the BCN of their crossing and for their lane-bad map,
+besides the usual comparison with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - What it covers
+     - Review finding
+   * - ``top_hx_latency``
+     - Exchange mode at HOP 2, with every lane at detector skew 0, and at the
+       full window (skews 0 to 4 and links of latency ``h + 1``). The lock
+       shows LOCKED and EXCHANGE with every lane aligned, and every frame
+       starts at ``E + HOP + 79`` with no lane bad. A commit of unity tables
+       follows.
+     - H3
+   * - ``top_hx_duplicated_latency``
+     - Duplicated mode at skew 0, at skews 0 to 4, and at skews 4 to 0 with
+       HOP 17 and RX_EN zero. Every frame starts at ``E + 76`` and EXCHANGE
+       reads 0.
+     - H3
+   * - ``top_hx_hop_small``
+     - HOP 0 with ``h + 1`` on the odd halo lanes, and HOP 1 at the full
+       window, with the output at ``E + HOP + 79``
+     - H1
+   * - ``top_hx_hop_large``
+     - HOP 24 with ``h + 1`` on the odd halo lanes, and HOP 31 at the full
+       window, with the output at ``E + HOP + 79``
+     - H1
+   * - ``top_hx_join``
+     - Lane 0 is absent at the lock, masked or passed by FORCE_LOCK, in
+       duplicated and in exchange mode. It starts to send S cycles before
+       the anchor and is unmasked two crossings later. It must be aligned
+       after the next BCN 0 crossing, at tap 2S in the model, and the frames
+       keep the latency of the lock with no lane bad.
+     - H2
+   * - ``top_hx_tx_en``
+     - Three rounds of clearing one TX_EN bit (eta+ first, then a random
+       direction) and setting it again, each at a random access cycle A. The
+       exchange outputs from ``A - 2`` to ``A + 8`` must follow the old
+       enables up to ``A + 1`` and the new ones from ``A + 2``. Then the
+       phi- halo lanes receive no words for five crossings, as from a
+       neighbour that cleared its TX_EN. Those lanes, and no other, must lose
+       their alignment and appear in the lane-bad maps, and they must relock
+       at the next BCN 0 crossing with clean frames after it.
+     - none
+   * - ``top_hx_rx_en``
+     - While locked, the RX_EN bit of eta- and then of eta+ phi+ is cleared
+       for two orbits. The lanes of that direction must be bad in every
+       frame, their BAD fields must grow and no other, LANE_ID must grow by
+       the same total, LANE_CRC must not change, and EXCHANGE stays set.
+       With the bit set again, the lanes relock at the next BCN 0 crossing.
+     - none
+   * - ``top_hx_write_locked``
+     - HOP written while locked changes no alignment, no frame timing and
+       not EXCHANGE. RX_EN cleared while locked makes every halo lane bad.
+       A RESYNC with HOP 9 on links of 3 cycles must not lock within three
+       orbits, and with the right HOP the block locks in exchange mode with
+       every lane aligned.
+     - H1
+   * - ``top_hx_unmask``
+     - A phi- halo lane masked at the lock is not aligned and is named in
+       every lane-bad map. After its unmask it is aligned from the next BCN 0
+       crossing and the frames are clean.
+     - H2
+   * - ``top_hx_reset``
+     - Three resets in mid-traffic in exchange mode. The exchange outputs
+       must be zero in reset, zero up to cycle 3 after the release and
+       forward the port words of ``t - 2`` from cycle 4. The first APB
+       access after the release, in its first cycle, reads HX_CTRL (0xFF)
+       or writes it, and the write must not be lost. The block then locks
+       again in exchange mode with frames at ``E + HOP + 79``.
+     - none
+
+The unit entries ``hx_core16`` and ``hx_core8`` drive ``dct_lnk_hx`` alone
+with random port words, direction enables, hops and resets, and compare every
+exchange output and every delayed core word in every cycle with a C++
+reference built from the output table of the specification. ``lnk_core16``
+and ``lnk_core8`` cover both alignment modes in ``dct_lnk``, joins at tap 2S,
+and RX_EN and HOP writes.
+
+The exchange entries are newer than the run reported in `Status`_.
 
 Cover points
 ------------
