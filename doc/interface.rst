@@ -2947,7 +2947,8 @@ Test access
 -----------
 
 The behavioral SRAM models register themselves with the simulation harness by
-an SRAM number, so upsets can be injected by SRAM, row and physical bit.
+an SRAM number, so upsets can be injected by SRAM, row and physical bit. The
+delay RAM of the core lanes in exchange mode has no SRAM number.
 
 .. list-table::
    :header-rows: 1
