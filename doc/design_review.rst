@@ -249,8 +249,10 @@ row states.
        31), each with h + 1 on some halo lanes and the output at
        ``E + HOP + 79``, ``top_hx_write_locked_core8`` and
        ``top_hx_write_locked_full`` (a lock with HOP 9 on a hop of 3 fails,
-       the right HOP locks), ``hx_core16`` and ``hx_core8`` (the delay at
-       every hop)
+       the right HOP locks), ``board_hop_small`` and ``board_hop_large`` (six
+       chips at HOP 0 to 2 and 20 to 30 with links of h and h + 1, every frame
+       equal to the model on the map and to the run with duplicated links),
+       ``hx_core16`` and ``hx_core8`` (the delay at every hop)
    * - Chip A locks while neighbour B is held in reset, with B's lanes masked
        or under FORCE_LOCK. A's lanes arrive at detector offset 3 and B's
        source lanes at 0, so after B's release its halo headers reach A two
@@ -266,7 +268,10 @@ row states.
        lock, masked or forced past, sends S cycles before the anchor and is
        aligned at tap 2S from the next BCN 0 crossing in both modes, with
        frames equal to the model and the latency unchanged),
-       ``top_hx_unmask_core8`` and ``top_hx_unmask_full``, ``lnk_core16`` and
+       ``top_hx_unmask_core8`` and ``top_hx_unmask_full``,
+       ``board_h2_masked`` and ``board_h2_forced`` (the review's case on six
+       chips, the late neighbour's halo aligned and clean from the next BCN 0
+       crossing after its release and unmask), ``lnk_core16`` and
        ``lnk_core8`` (joins at tap 2S in both modes)
    * - Moving the read point to the window's first word plus 7 in both modes
        sends the output of a chip on duplicated links at E + 79, 75 cycles
@@ -281,5 +286,7 @@ row states.
        ``top_hx_duplicated_latency_full`` (E + 76 at skews 0 and 4, also
        with HOP set and RX_EN zero), ``top_hx_latency_core8`` and
        ``top_hx_latency_full`` (exchange mode at skew 0 and at the full
-       window, ``E + HOP + 79``), and the latency check of every top-level
-       test, which counts from the S of the lock
+       window, ``E + HOP + 79``), ``board_dup_skew0`` and
+       ``board_dup_skew_full`` (six chips on duplicated links), and the
+       latency check of every top-level test, which counts from the S of the
+       lock

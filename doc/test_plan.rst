@@ -2061,6 +2061,92 @@ reference built from the output table of the specification. ``lnk_core16``
 and ``lnk_core8`` cover both alignment modes in ``dct_lnk``, joins at tap 2S,
 and RX_EN and HOP writes.
 
+Board of six chips
+~~~~~~~~~~~~~~~~~~
+
+The board testbench (``dv/board``) puts six chips at CORE 8 on one clock,
+three in a phi ring by two in eta, in the test-only wrapper
+``dct_board_top``. Each chip has its own reset, lanes and APB port, and the
+C++ harness steps one bench per chip. Every crossing has one tower map of 16
+eta by 24 phi towers (random towers, with saturated ones in about every third
+crossing), and each chip gets its cut of the map on its core lanes. The halo
+lanes beyond the detector's eta edge are masked. With duplicated links the
+harness also feeds the halo lanes from the map. In exchange mode it wires
+every other halo lane to the neighbour's exchange output that the
+specification names, from a history of every chip's outputs, with a hop of
+HOP or ``HOP + 1`` cycles per lane, and it can flip bits of one word that a
+halo lane receives.
+
+Every frame of every chip is compared with the chip's own model, as in every
+top-level test, and also, by its cycle and BCN, with the model run on the
+chip's grid cut from the map. An exchange-mode test first runs the same map
+with duplicated links, with the commit of its tables in the same crossing,
+and every frame of the exchange run must then equal the frame of the same
+crossing of that run in words 0 to 7 apart from the orbit field. Frames of the
+crossings that a test disturbs on purpose are left out of the map comparison,
+and the test checks their lane-bad maps itself. A run fails when no frame was
+checked against the map, or, in exchange mode, against the duplicated run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Test
+     - What it covers
+     - Review finding
+   * - ``board_dup_skew0``, ``board_dup_skew_full``
+     - Duplicated links at detector skew 0, and at skews 0 to 4 with lane 5
+       of every chip at 0 and lane 10 at 4, for 40 crossings
+     - H3
+   * - ``board_exchange_skew0``, ``board_exchange_skew_full``
+     - Exchange mode at HOP 10 with links of 10 or 11 cycles, at skew 0 and
+       at the full window. In the second, lane 2 of every chip is fed by lane
+       10 of its phi- neighbour over a link of ``h + 1`` and fills the last
+       offset of the window.
+     - H1
+   * - ``board_hop_small``, ``board_hop_large``
+     - The same at the full window with HOP 0 to 2 and 20 to 30, the value
+       taken from the seed
+     - H1
+   * - ``board_neighbour_reset``
+     - One chip is reset alone for 24 crossings in exchange mode. Its
+       neighbours must show exactly the lanes it feeds as bad during the
+       reset, and after its release they must be aligned again and clean from
+       the first BCN 0 crossing whose headers arrive after the forwarding
+       restarts, with no software action
+     - none
+   * - ``board_hop_corrupt``
+     - A bit flipped in one word (any of words 0 to 8, in word 8 within the
+       CRC field) on a random halo lane of a random chip, three times. Only
+       the receiving chip names that lane, and only in that crossing.
+     - none
+   * - ``board_tx_en``
+     - A chip clears its eta+ TX_EN bit for 20 crossings and sets it again.
+       The receiving chip shows its eta- halo lanes bad, and clean again from
+       the first BCN 0 crossing after the forwarding restarts.
+     - none
+   * - ``board_rx_en_wrong``
+     - A chip clears its phi+ RX_EN bit for 12 crossings. Only its phi+ halo
+       lanes are bad, and they are clean from the first BCN 0 crossing after
+       RX_EN is right again.
+     - none
+   * - ``board_h2_masked``, ``board_h2_forced``
+     - The review's case: the other chips lock while one chip is held in
+       reset, with its lanes masked or under FORCE_LOCK, their lanes at
+       detector offset 3 and the held chip's at 0, HOP 12. After its release
+       and the unmask, every chip must show the late neighbour's halo aligned
+       and clean from the next BCN 0 crossing.
+     - H2
+   * - ``board_commit_traffic``
+     - Commits of random tables on one chip at a time under traffic while
+       its neighbours run on
+     - none
+
+Each board test has a short form for ``dv/tests.list`` and a long form with
+more crossings in ``dv/board/long.list``, which ``make board-long`` runs
+outside CI. ``board_dup_skew0`` and ``board_dup_skew_full`` are entries of
+both lists.
+
 The exchange entries are newer than the run reported in `Status`_.
 
 Cover points
