@@ -424,9 +424,9 @@ unmasked and outside the window. With ``A = H + 9`` the event locks without
 the lane, which relocks at the next BCN 0 crossing.
 
 For example, in duplicated mode, when the first BC0 header arrives in cycle
-1000 and the other lanes' headers by cycle 1004, w is 0 and R is 1004. The lock is decided in
-cycle 1011, LOCKED reads 1 from cycle 1012 (``A_k``), and ``P0_k`` is cycle
-1014. A ROLLBACK with access cycle 1011 returns SLVERR because the block is
+1000 and the other lanes' headers by cycle 1004, w is 0 and R is 1004. The
+lock is decided in cycle 1011, LOCKED reads 1 from cycle 1012 (``A_k``), and
+``P0_k`` is cycle 1014. A ROLLBACK with access cycle 1011 returns SLVERR because the block is
 unlocked, and one with access cycle 1012 can be accepted and then swaps at
 the BC0 crossing of orbit ``ORBIT_PRESET + 1``. A lock under FORCE_LOCK whose
 fullest window starts at offset 2 has the same H, R = 1006 and ``P0_k`` =
@@ -769,7 +769,7 @@ crossings, with ``R_n`` as in `Latency`_, and S is that of its lock.
      - Outcome
    * - the sending chip is reset in mid-traffic
      - Its exchange outputs are zero while its ``rst_n`` is low and up to its
-       cycle 3. The receiving chip's halo lanes of that direction get words
+       cycle 3. The halo lanes that it feeds on the receiving chip get words
        with valid low after the link latency. Every frame that holds such a
        word is bad (the valid check fails, and usually the marker, BCN, BC0
        and CRC checks too), so the lane gives zero towers with its lane-bad
@@ -806,9 +806,10 @@ crossings, with ``R_n`` as in `Latency`_, and S is that of its lock.
        RX_EN zero on a board that exchanges, the core lanes are not delayed
        and the halo lanes arrive ``HX_DELAY + h`` or ``HX_DELAY + h + 1``
        cycles after them. With RX_EN set on a board with duplicated links,
-       the core lanes arrive K cycles after the halo lanes. The event then fails unless the lanes outside the
-       window are masked or ``FORCE_LOCK`` is pending, and under
-       ``FORCE_LOCK`` they stay unaligned.
+       the core lanes arrive K cycles after the halo lanes. The event then
+       fails unless the lanes outside the window are masked or
+       ``FORCE_LOCK`` is pending, and under ``FORCE_LOCK`` they stay
+       unaligned.
    * - HOP differs from the board's h
      - Relative to the core lanes, the halo lanes arrive ``h - HOP`` cycles
        later than with the right HOP (earlier when the difference is
