@@ -1508,36 +1508,6 @@ RESULT of the last commit or rollback, [23:16] EPOCH of the active bank. Bit
 every transfer waits for the clear after reset, so no read could see a clear
 running.
 
-HX_CTRL controls the halo exchange. It is a plain register, neither banked
-nor covered by the checksum walk, and a write to it is refused only for a
-misaligned address. A write changes the register from cycle ``A + 1``, and
-each field takes effect as the table gives. Bits [31:21] read 0.
-
-.. list-table:: HX_CTRL fields
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Reset
-     - Meaning and when it takes effect
-   * - [7:0]
-     - TX_EN
-     - 0xFF
-     - bit d enables the exchange outputs of direction d; acts on the outputs
-       from cycle ``A + 2`` (see `Exchange outputs`_)
-   * - [15:8]
-     - RX_EN
-     - 0x00
-     - bit d: the halo lanes of direction d are received through the
-       exchange; sampled with ``LANE_MASK`` for the lane ID check of each
-       crossing (see `Frame checks`_), and taken for the mode of each lock
-       (see `Alignment modes`_)
-   * - [20:16]
-     - HOP
-     - 0
-     - hop latency h of the board in cycles, 0 to 31; taken for each lock
-       (see `Alignment modes`_)
-
 .. list-table:: Commit results
    :header-rows: 1
 
@@ -1642,6 +1612,36 @@ Banked parameters (word offset within PARAM_A or PARAM_B):
 
 The tau words are mapped, reset and walked in every build, as the e/gamma
 words are, so the checksum covers the same 12 words whatever the build.
+
+HX_CTRL controls the halo exchange. It is a plain register, neither banked
+nor covered by the checksum walk, and a write to it is refused only for a
+misaligned address. A write changes the register from cycle ``A + 1``, and
+each field takes effect as the table gives. Bits [31:21] read 0.
+
+.. list-table:: HX_CTRL fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning and when it takes effect
+   * - [7:0]
+     - TX_EN
+     - 0xFF
+     - bit d enables the exchange outputs of direction d; acts on the outputs
+       from cycle ``A + 2`` (see `Exchange outputs`_)
+   * - [15:8]
+     - RX_EN
+     - 0x00
+     - bit d: the halo lanes of direction d are received through the
+       exchange; sampled with ``LANE_MASK`` for the lane ID check of each
+       crossing (see `Frame checks`_), and taken for the mode of each lock
+       (see `Alignment modes`_)
+   * - [20:16]
+     - HOP
+     - 0
+     - hop latency h of the board in cycles, 0 to 31; taken for each lock
+       (see `Alignment modes`_)
 
 A C header with these offsets and fields is in ``sw/dct_regs.h``.
 
