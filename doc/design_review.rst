@@ -272,7 +272,11 @@ row states.
        ``board_h2_masked`` and ``board_h2_forced`` (the review's case on six
        chips, the late neighbour's halo aligned and clean from the next BCN 0
        crossing after its release and unmask), ``lnk_core16`` and
-       ``lnk_core8`` (joins at tap 2S in both modes)
+       ``lnk_core8`` (joins at tap 2S in both modes), and ``make formal``
+       (the join proofs of the alignment: while locked, every unmasked lane
+       whose header arrives 0 to 2S cycles before the read point of a BCN 0
+       crossing takes that tap, and a cover reaches the join at tap 2S in
+       both modes)
    * - Moving the read point to the window's first word plus 7 in both modes
        sends the output of a chip on duplicated links at E + 79, 75 cycles
        after the last word any of its lanes can deliver, and every E + 76
@@ -287,6 +291,7 @@ row states.
        with HOP set and RX_EN zero), ``top_hx_latency_core8`` and
        ``top_hx_latency_full`` (exchange mode at skew 0 and at the full
        window, ``E + HOP + 79``), ``board_dup_skew0`` and
-       ``board_dup_skew_full`` (six chips on duplicated links), and the
-       latency check of every top-level test, which counts from the S of the
-       lock
+       ``board_dup_skew_full`` (six chips on duplicated links), the lock
+       proofs of ``make formal`` with RX_EN free (window, read point and taps
+       of either mode), and the latency check of every top-level test, which
+       counts from the S of the lock
