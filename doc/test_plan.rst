@@ -2059,9 +2059,9 @@ with random port words, direction enables, hops and resets, and compare every
 exchange output and every delayed core word in every cycle with a C++
 reference built from the output table of the specification. ``lnk_core16``
 and ``lnk_core8`` cover both alignment modes in ``dct_lnk``, joins at tap 2S,
-and RX_EN and HOP writes. ``make formal`` proves the lock in both modes, with
-RX_EN left free, and the join at a BCN 0 crossing of a lane absent at the
-lock at taps up to 2S.
+and RX_EN and HOP writes. The alignment proofs of ``make formal`` cover the
+lock in both modes, with RX_EN left free, and the join at a BCN 0 crossing of
+a lane absent at the lock at taps up to 2S.
 
 Board of six chips
 ~~~~~~~~~~~~~~~~~~
