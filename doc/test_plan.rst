@@ -2028,10 +2028,18 @@ besides the usual comparison with the model.
      - none
    * - ``top_hx_rx_en``
      - While locked, the RX_EN bit of eta- and then of eta+ phi+ is cleared
-       for two orbits. The lanes of that direction must be bad in every
+       for two orbits, with the write in mid-crossing, away from the phase 8
+       that samples RX_EN. The lanes of that direction must be bad in every
        frame, their BAD fields must grow and no other, LANE_ID must grow by
        the same total, LANE_CRC must not change, and EXCHANGE stays set.
        With the bit set again, the lanes relock at the next BCN 0 crossing.
+     - none
+   * - ``top_hx_rx_en_sample``
+     - LANE_MASK of a core lane, and in a second trial RX_EN of eta-, written
+       with the same access cycle, from ``A_n - 3`` to ``A_n + 3``. The first
+       crossing that shows the lane bad must be the same for both writes.
+       The specification leaves that crossing open near the phase 8, so these
+       frames are checked for their format and not against the model.
      - none
    * - ``top_hx_write_locked``
      - HOP written while locked changes no alignment, no frame timing and
