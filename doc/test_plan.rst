@@ -738,6 +738,15 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        monitor reads against the model (120 rounds, 300 at CORE 8)
      - none
      - full, lite, CORE 8
+   * - ``mon_masked_seed``
+     - An uncorrectable active CAL row under one tower and an uncorrectable
+       JET row under the jet, with the seed on that tower in a random third
+       of 24 crossings and elsewhere in the others. The tower is masked, so
+       it is no seed and reads no JET row, and the datapath JET MEM_UE is
+       read after the JET reads of every crossing and must move by exactly
+       0 or 1 as the seed's place gives
+     - none
+     - full, CORE 8
    * - ``mon_writeback``
      - A correctable shadow row while APB keeps writing another row of the
        same SRAM, so that its corrections are dropped, four times, each

@@ -2,6 +2,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
+#include <memory>
 #include <set>
 #include <vector>
 
@@ -47,13 +49,48 @@ void expect_equal(Bench& bench, const std::string& what, uint64_t seen, uint64_t
     bench.error(what + ": read " + std::to_string(seen) + ", the scenario gives " + std::to_string(wanted));
 }
 
-// Sparse traffic: one jet at a fixed core eta in every crossing, ET 200, code 12
-Grid single_jet_grid(int core, std::mt19937_64& rng, int eta) {
+// Sparse traffic: one jet at a fixed core eta in every crossing, ET 200, code 12.
+// The seed keeps off grid row avoid_phi.
+Grid single_jet_grid(int core, std::mt19937_64& rng, int eta, int avoid_phi = -1) {
   Grid towers = empty_grid(core);
   int grid = core + 8;
   int phi = 4 + pick(rng, 0, core - 1);
+  while (phi == avoid_phi) phi = 4 + pick(rng, 0, core - 1);
   towers[phi * grid + 4 + eta] = tower(100, 100);
   return towers;
+}
+
+// CAL table row of a grid tower: SRAM row p and position s cover grid phi
+// (GRID/8)*p + s/(GRID/4) and grid eta 4*(s % (GRID/4)) to 4*(s % (GRID/4)) + 3
+int cal_row_of(Bench& bench, int grid_phi, int grid_eta) {
+  int grid = bench.core() + 8;
+  int position = (grid_phi % (grid / 8)) * (grid / 4) + grid_eta / 4;
+  return (grid_phi / (grid / 8)) * bench.model().cal_positions() + position;
+}
+
+// Grid phi of the towers of a CAL row when they include grid eta, else -1
+int cal_row_phi(Bench& bench, int row, int grid_eta) {
+  int grid = bench.core() + 8;
+  int positions = bench.model().cal_positions();
+  int position = row % positions;
+  if (grid_eta / 4 != position % (grid / 4)) return -1;
+  return (grid / 8) * (row / positions) + position / (grid / 4);
+}
+
+// Access cycle of a counter read that holds every JET read of crossing k and
+// none of crossing k + 1. The last seed of a crossing reads in
+// P0 + 27 + CORE*CORE/32 - 1, its event is I + 6, and a read sees E <= t - 2.
+// The first seed of k + 1 reads 36 cycles after the P0 of k, so its event
+// comes after this read.
+uint64_t after_jet_reads(const Bench& bench, uint64_t crossing) {
+  int core = bench.core();
+  return bench.crossing_phase0(crossing) + 27 + static_cast<uint64_t>(core * core / 32 - 1) + 6 + 2;
+}
+
+uint64_t next_jet_window(const Bench& bench) {
+  uint64_t crossing = bench.current_crossing();
+  while (after_jet_reads(bench, crossing) < bench.cycle() + 2) ++crossing;
+  return crossing;
 }
 
 void start(Bench& bench, const LaneDriver::Generator& generator) {
@@ -346,7 +383,8 @@ void test_mon_memory(Bench& bench) {
   int positions = bench.model().cal_positions();
   int jet_rows = core * 4;
   int jet_eta = pick(rng, 0, core - 1);
-  start(bench, [&rng, core, jet_eta](uint64_t) { return single_jet_grid(core, rng, jet_eta); });
+  auto avoid_phi = std::make_shared<int>(-1);
+  start(bench, [&rng, core, jet_eta, avoid_phi](uint64_t) { return single_jet_grid(core, rng, jet_eta, *avoid_phi); });
   bench.write(DCT_REG_MON_ENABLE, kAllStatus & ~DCT_MON_SLVERR);
   const int cal_row = 6;  // SRAM row of the CAL rows we upset, read in phase 6
 
@@ -379,6 +417,9 @@ void test_mon_memory(Bench& bench) {
 
     // an uncorrectable active CAL row: once per crossing from the datapath, once per 16 crossings from the scrubber
     int ue_position = pick(rng, 0, positions - 1);
+    // A seed on a tower of this row would be masked and read no JET row, so
+    // the jet keeps off its towers for the JET count below.
+    *avoid_phi = cal_row_phi(bench, cal_row * positions + ue_position, 4 + jet_eta);
     uncorrectable_at_phase(bench, cal_active + ue_position, cal_row);
     // past the output latency, so that every crossing in the window has its frame out too
     bench.run_crossings(12);
@@ -459,9 +500,12 @@ void test_mon_memory(Bench& bench) {
 
     make_uncorrectable(bench, jet_sram, jet_index);
     bench.run_crossings(12);
-    first = bench.cycle() + 2;
-    uint32_t jet_ue = bench.apb_at(first, static_cast<uint16_t>(DCT_REG_MON_MEM_UE(1, active, 0)), false).rdata;
-    uint32_t jet_ue2 = bench.apb_at(first + 9 * 24, static_cast<uint16_t>(DCT_REG_MON_MEM_UE(1, active, 0)), false).rdata;
+    uint64_t window = next_jet_window(bench);
+    uint32_t jet_ue =
+        bench.apb_at(after_jet_reads(bench, window), static_cast<uint16_t>(DCT_REG_MON_MEM_UE(1, active, 0)), false).rdata;
+    uint32_t jet_ue2 = bench.apb_at(after_jet_reads(bench, window + 24),
+                                    static_cast<uint16_t>(DCT_REG_MON_MEM_UE(1, active, 0)), false)
+                           .rdata;
     expect_equal(bench, "datapath MEM_UE of the JET row under the jet over 24 crossings" + bank_name, jet_ue2 - jet_ue, 24);
     uint32_t jet_ue_bit = active ? DCT_MON_JET_UE_B : DCT_MON_JET_UE_A;
     if (!(bench.read(DCT_REG_MON_STATUS) & jet_ue_bit)) bench.error("JET_UE status bit not set" + bank_name);
@@ -512,6 +556,63 @@ void test_mon_memory(Bench& bench) {
                        "BANK clear of the old active bank");
   }
   for (int i = 0; i < 60; ++i) bench.read(static_cast<uint16_t>(DCT_REG_MON_LANE_CRC + 4 * pick(rng, 0, 45)));
+  bench.run_crossings(crossings(bench, 10));
+}
+
+// A jet seed on a tower whose active CAL row is uncorrectable is masked, so
+// it is no seed and reads no JET row. The seed moves onto that tower in a
+// random third of the crossings, and the JET row under the jet is
+// uncorrectable, so its datapath MEM_UE moves in exactly the other crossings.
+void test_mon_masked_seed(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  int grid = core + 8;
+  int jet_eta = pick(rng, 0, core - 1);
+  int masked_phi = 4 + pick(rng, 0, core - 1);
+  auto on_masked = std::make_shared<std::map<uint64_t, bool>>();
+  start(bench, [&rng, core, grid, jet_eta, masked_phi, on_masked](uint64_t crossing) {
+    bool masked = rng() % 3 == 0;
+    (*on_masked)[crossing] = masked;
+    if (!masked) return single_jet_grid(core, rng, jet_eta, masked_phi);
+    Grid towers = empty_grid(core);
+    towers[masked_phi * grid + 4 + jet_eta] = tower(100, 100);
+    return towers;
+  });
+  wait_drain(bench);
+  int active = bench.model().active_bank();
+
+  // the CAL row of the masked tower and the JET row of code 12
+  int cal_row = cal_row_of(bench, masked_phi, 4 + jet_eta);
+  if (cal_row_phi(bench, cal_row, 4 + jet_eta) != masked_phi) bench.error("CAL row of the masked tower");
+  int sram, index;
+  bench.model().table_location(0, active, cal_row, sram, index);
+  make_uncorrectable(bench, sram, index);
+  bench.model().table_location(1, active, 8 * jet_eta + 1, sram, index);
+  make_uncorrectable(bench, sram, index);
+  bench.note("masked tower at grid phi " + std::to_string(masked_phi) + " eta " + std::to_string(4 + jet_eta) +
+             ", CAL row " + std::to_string(cal_row));
+  bench.run_crossings(12);
+
+  // one counter read after the JET reads of every crossing
+  const int span = 24;
+  uint64_t window = next_jet_window(bench);
+  uint16_t address = static_cast<uint16_t>(DCT_REG_MON_MEM_UE(1, active, 0));
+  uint32_t previous = bench.apb_at(after_jet_reads(bench, window), address, false).rdata;
+  int masked_count = 0;
+  for (uint64_t crossing = window + 1; crossing <= window + span; ++crossing) {
+    uint64_t access = after_jet_reads(bench, crossing);
+    uint32_t value = bench.apb_at(access, address, false).rdata;
+    bool masked = on_masked->count(crossing) && on_masked->at(crossing);
+    masked_count += masked;
+    uint32_t wanted = masked ? 0 : 1;
+    if (value - previous != wanted)
+      bench.error("crossing " + std::to_string(crossing) + (masked ? " with the seed masked" : " with the seed clear") +
+                  ": JET datapath MEM_UE moved by " + std::to_string(value - previous) + " by access " +
+                  std::to_string(access));
+    previous = value;
+  }
+  bench.note(std::to_string(masked_count) + " of " + std::to_string(span) + " crossings had the seed masked");
+  if (masked_count == 0 || masked_count == span) bench.error("the window needs crossings of both kinds");
   bench.run_crossings(crossings(bench, 10));
 }
 
@@ -926,6 +1027,7 @@ TestRegistration writeback_test("mon_writeback", test_mon_writeback);
 TestRegistration lanes_test("mon_lanes", test_mon_lanes);
 TestRegistration irq_test("mon_irq", test_mon_irq);
 TestRegistration memory_test("mon_memory", test_mon_memory);
+TestRegistration masked_seed_test("mon_masked_seed", test_mon_masked_seed);
 TestRegistration commit_test("mon_commit", test_mon_commit);
 TestRegistration slverr_test("mon_slverr", test_mon_slverr);
 TestRegistration reset_test("mon_reset", test_mon_reset);
