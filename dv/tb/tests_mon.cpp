@@ -581,12 +581,17 @@ void test_mon_masked_seed(Bench& bench) {
   wait_drain(bench);
   int active = bench.model().active_bank();
 
-  // the CAL row of the masked tower and the JET row of code 12
+  // The CAL row of the masked tower, then the JET row of code 12 once no
+  // crossing that read the CAL row clean is in flight. The model gives a
+  // crossing in flight the outcomes of the upsets in the order they were
+  // made, so upsets of both rows at once would leave out the crossing that
+  // read the CAL row before them and the JET row after them.
   int cal_row = cal_row_of(bench, masked_phi, 4 + jet_eta);
   if (cal_row_phi(bench, cal_row, 4 + jet_eta) != masked_phi) bench.error("CAL row of the masked tower");
   int sram, index;
   bench.model().table_location(0, active, cal_row, sram, index);
   make_uncorrectable(bench, sram, index);
+  bench.run_crossings(12);
   bench.model().table_location(1, active, 8 * jet_eta + 1, sram, index);
   make_uncorrectable(bench, sram, index);
   bench.note("masked tower at grid phi " + std::to_string(masked_phi) + " eta " + std::to_string(4 + jet_eta) +
