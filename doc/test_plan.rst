@@ -747,6 +747,17 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        0 or 1 as the seed's place gives
      - none
      - full, CORE 8
+   * - ``mon_scrub_late_upset``
+     - A correctable shadow CAL row found by the scrubber in a phase 8 X,
+       then a second upset of the row in ``X + 1`` to ``X + 8``, correctable
+       or not, which the write-back in ``X + 9`` overwrites unread. A probe
+       upset finds the row's turn, the row's next scrub read comes 17
+       phase 8s after it, and the first upset lands right after the probe's
+       write-back in half the rounds and anywhere before that read in the
+       others. Over the probe and the two upsets, scrub MEM_CORR and WB_DONE
+       must grow by exactly two and scrub MEM_UE not at all, six rounds
+     - none
+     - full, CORE 8
    * - ``mon_writeback``
      - A correctable shadow row while APB keeps writing another row of the
        same SRAM, so that its corrections are dropped, four times, each

@@ -137,7 +137,7 @@ void DctModel::table_row_write(int table, int bank, int row, const Row& data) {
   sram_row(sram, index) = codec::encode(data);
   upset_[sram][index] = false;
   clean_rows_.erase({sram, index});
-  mon_.end_exposure(sram, index, now_, false);
+  mon_.end_exposure(sram, index, now_);
   awaiting_.erase({sram, index});
   episodes_.erase({sram, index});
 }

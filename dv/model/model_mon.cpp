@@ -101,12 +101,17 @@ void MonModel::make_optional(int counter, uint64_t cycle) {
   }
 }
 
-void MonModel::end_exposure(int sram, int row, uint64_t cycle, bool scrub_found) {
+void MonModel::end_exposure(int sram, int row, uint64_t cycle) {
   for (MonExposure& exposure : exposures_) {
-    if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX) {
+    if (exposure.sram == sram && exposure.row == row && exposure.end == UINT64_MAX)
       exposure.end = std::max(cycle, exposure.start);
-      exposure.scrub_found = scrub_found && !exposure.uncorrectable;
-    }
+  }
+}
+
+void MonModel::scrub_found(int sram, int row, uint64_t read) {
+  for (MonExposure& exposure : exposures_) {
+    if (exposure.sram == sram && exposure.row == row && exposure.start <= read && read < exposure.end)
+      exposure.scrub_found = !exposure.uncorrectable;
   }
 }
 
@@ -223,6 +228,14 @@ uint64_t MonModel::phase8_count(uint64_t first, uint64_t last) const {
   auto low = std::lower_bound(phase8_.begin(), phase8_.end(), first);
   auto high = std::upper_bound(phase8_.begin(), phase8_.end(), last);
   return high > low ? static_cast<uint64_t>(high - low) : 0;
+}
+
+uint64_t MonModel::phase8_before(uint64_t cycle) const {
+  if (phase8_.empty()) return 0;
+  uint64_t last = phase8_.back();
+  if (cycle > last) return last + (cycle - 1 - last) / 9 * 9;
+  auto next = std::lower_bound(phase8_.begin(), phase8_.end(), cycle);
+  return next == phase8_.begin() ? 0 : *(next - 1);
 }
 
 // Phase 8s not yet seen are taken to come every 9 cycles after the last one
@@ -704,7 +717,7 @@ void DctModel::mon_flip(int sram, int row) {
   int bank = (sram % 64) >= 32 ? 1 : 0;
   int position = sram % 32;
   uint64_t edge = now_;
-  mon_.end_exposure(sram, row, edge, false);
+  mon_.end_exposure(sram, row, edge);
   if (status == codec::Status::kClean) {
     awaiting_.erase({sram, row});
     return;
@@ -801,10 +814,15 @@ void DctModel::repair_seen(int sram, int row) {
     }
   }
 
+  // A correction of a row that no datapath read found came from the scrub
+  // read in the phase 8 before its write-back, because the register would
+  // have written back an earlier one in that phase 8. An upset between that
+  // read and the write-back starts an exposure that no scrub read saw.
   uint64_t phase8 = mon_phase8_start(before(now_, 1));
   int bank = (sram % 64) >= 32 ? 1 : 0;
   bool only_scrub = episodes_[{sram, row}] == 0 && !bank_in_use(bank);
-  mon_.end_exposure(sram, row, phase8, only_scrub);
+  mon_.end_exposure(sram, row, phase8);
+  if (only_scrub) mon_.scrub_found(sram, row, mon_.phase8_before(phase8));
   episodes_.erase({sram, row});
   MonEvent done;
   done.counter = kMonWbDone;
@@ -829,7 +847,7 @@ void DctModel::mon_row_written(int sram, int row, uint64_t cycle) {
     mon_.add(dropped);
   }
   if (row >= 0) {
-    mon_.end_exposure(sram, row, cycle, false);
+    mon_.end_exposure(sram, row, cycle);
     mon_.end_exposure_written(sram, row, cycle);
     awaiting_.erase({sram, row});
     episodes_.erase({sram, row});

@@ -82,7 +82,7 @@ struct MonExposure {
   uint64_t start = 0;
   uint64_t end = UINT64_MAX;
   int rows = 8;  // rows of the position, each scrubbed once in 2*rows scrub reads
-  bool scrub_found = false;  // the repair can only have come from a scrub read
+  bool scrub_found = false;  // a scrub read issued in it found the row, as its write-back shows
   bool written = false;      // its SRAM was written meanwhile, so a correction may have been dropped
   bool contended = false;    // another row of its position waited for write-back meanwhile
 };
@@ -95,7 +95,9 @@ class MonModel {
   // events of a counter in this cycle may now also be absent
   void make_optional(int counter, uint64_t cycle);
   void add_exposure(const MonExposure& exposure) { exposures_.push_back(exposure); }
-  void end_exposure(int sram, int row, uint64_t cycle, bool scrub_found);
+  void end_exposure(int sram, int row, uint64_t cycle);
+  // a scrub read issued in this cycle found the row, in whichever exposure held it then
+  void scrub_found(int sram, int row, uint64_t read);
   // a write in cycle W also ends an exposure the model closed later, at pready
   void end_exposure_written(int sram, int row, uint64_t written);
   bool exposed(int sram, int row) const;
@@ -104,6 +106,8 @@ class MonModel {
   const std::vector<MonExposure>& exposures() const { return exposures_; }
   void phase8(uint64_t cycle);
   const std::vector<uint64_t>& phase8_starts() const { return phase8_; }
+  // first cycle of the latest phase 8 that starts before a cycle, 0 when none
+  uint64_t phase8_before(uint64_t cycle) const;
   // data cycle that lies count data cycles before the latest one at or before last
   uint64_t data_cycle_before(uint64_t last, int count) const;
   // A phase 8 of an SRAM position that went to a write-back or an APB read

@@ -621,6 +621,87 @@ void test_mon_masked_seed(Bench& bench) {
   bench.run_crossings(crossings(bench, 10));
 }
 
+void run_to(Bench& bench, uint64_t cycle) {
+  if (bench.cycle() > cycle) bench.error("test ran past cycle " + std::to_string(cycle));
+  if (bench.cycle() < cycle) bench.run(cycle - bench.cycle());
+}
+
+// A correctable shadow CAL row is scrubbed in a phase 8 X and written back in
+// X + 9, and a second upset of the row lands in X + 1 to X + 8. The write-back
+// restores the codeword that the read at X corrected, so the second upset is
+// overwritten unread and the scrubber counts the row once. A probe upset of
+// the row finds the scrubber's turn first, and the row's next scrub read
+// comes 17 phase 8s later: the write-back, then 16 scrub reads.
+void test_mon_scrub_late_upset(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  int positions = bench.model().cal_positions();
+  start(bench, [&rng, core](uint64_t) { return physics_grid(core, rng, 6, 3); });
+  wait_drain(bench);
+  int shadow = bench.shadow_bank();
+  uint16_t scrub_corr = static_cast<uint16_t>(DCT_REG_MON_MEM_CORR(0, shadow, 1));
+  uint16_t scrub_ue = static_cast<uint16_t>(DCT_REG_MON_MEM_UE(0, shadow, 1));
+  auto phase8 = [&bench](uint64_t crossing) { return bench.crossing_phase0(crossing) + 8; };
+
+  for (int round = 0; round < 6; ++round) {
+    std::string name = " (round " + std::to_string(round) + ")";
+    int position = pick(rng, 0, positions - 1);
+    int row = pick(rng, 0, 7);
+    int sram = (shadow ? dct::kSramCalB : dct::kSramCalA) + position;
+    int symbol = pick(rng, 0, 27);
+
+    // probe: a read with access X + 8 holds the scrub reads up to X
+    uint32_t corrected = read_exact(bench, scrub_corr, "scrub MEM_CORR");
+    uint32_t ue = read_exact(bench, scrub_ue, "scrub MEM_UE");
+    uint32_t written = read_exact(bench, DCT_REG_MON_WB_DONE, "WB_DONE");
+    bench.flip(sram, row, 9 * symbol + pick(rng, 0, 7));
+    uint64_t crossing = bench.current_crossing() - 4;
+    while (phase8(crossing) < bench.cycle()) ++crossing;
+    uint64_t found = 0;
+    for (int tries = 0; tries < 20 && !found; ++tries, ++crossing) {
+      if (bench.apb_at(phase8(crossing) + 8, scrub_corr, false).rdata != corrected) found = phase8(crossing);
+    }
+    if (!found) {
+      bench.error("the scrubber did not find the probe upset" + name);
+      return;
+    }
+    if (!bench.model().row_is_clean(sram, row)) bench.error("probe row not written back in X + 9" + name);
+
+    // The next scrub read of the row, an upset before it and one after it.
+    // Half the rounds put the first upset right after the probe's
+    // write-back, so that it waits a whole scrub pass for that read.
+    uint64_t read = found + 9 * 17;
+    uint64_t earliest = bench.cycle() + 1;
+    uint64_t first = round % 4 < 2 ? earliest + static_cast<uint64_t>(pick(rng, 0, 4))
+                                   : static_cast<uint64_t>(pick(rng, static_cast<int>(earliest), static_cast<int>(read - 1)));
+    int late = pick(rng, 1, 8);
+    bool uncorrectable = round % 2 == 1;
+    int bit = 9 * symbol + pick(rng, 0, 7);
+    int second = uncorrectable ? 9 * ((symbol + pick(rng, 1, 27)) % 28) + pick(rng, 0, 7)
+                               : (bit / 9) * 9 + (bit % 9 + pick(rng, 1, 7)) % 8;
+    run_to(bench, first);
+    bench.flip(sram, row, bit);
+    run_to(bench, read + static_cast<uint64_t>(late));
+    bench.flip(sram, row, second);
+    bench.note("scrub read of SRAM " + std::to_string(sram) + " row " + std::to_string(row) + " in " +
+               std::to_string(read) + ", upsets in " + std::to_string(first) + " and " + std::to_string(read + late) +
+               (uncorrectable ? ", the second uncorrectable" : ""));
+    run_to(bench, read + 10);
+    if (!bench.model().row_is_clean(sram, row)) bench.error("row not restored by the write-back in X + 9" + name);
+
+    // the probe and the first upset, one scrub read and one write-back each
+    bench.run_crossings(2);
+    expect_equal(bench, "scrub MEM_CORR over the probe and the two upsets" + name,
+                 read_exact(bench, scrub_corr, "scrub MEM_CORR"), corrected + 2);
+    expect_equal(bench, "scrub MEM_UE over the probe and the two upsets" + name, read_exact(bench, scrub_ue, "scrub MEM_UE"),
+                 ue);
+    expect_equal(bench, "WB_DONE over the probe and the two upsets" + name,
+                 read_exact(bench, DCT_REG_MON_WB_DONE, "WB_DONE"), written + 2);
+    bench.run(static_cast<uint64_t>(pick(rng, 0, 40)));
+  }
+  bench.run_crossings(crossings(bench, 10));
+}
+
 // Results of commits and rollbacks, each reason once
 void test_mon_commit(Bench& bench) {
   auto& rng = bench.rng();
@@ -1033,6 +1114,7 @@ TestRegistration lanes_test("mon_lanes", test_mon_lanes);
 TestRegistration irq_test("mon_irq", test_mon_irq);
 TestRegistration memory_test("mon_memory", test_mon_memory);
 TestRegistration masked_seed_test("mon_masked_seed", test_mon_masked_seed);
+TestRegistration scrub_late_upset_test("mon_scrub_late_upset", test_mon_scrub_late_upset);
 TestRegistration commit_test("mon_commit", test_mon_commit);
 TestRegistration slverr_test("mon_slverr", test_mon_slverr);
 TestRegistration reset_test("mon_reset", test_mon_reset);
