@@ -794,7 +794,10 @@ another row, which then replaces it. Any other offer is dropped. A correction
 in the register is discarded when its SRAM receives a read-modify-write, row
 clear or bank clear write. Unless it is replaced or discarded first, a
 correction taken in cycle ``I + 4`` is written back in the first phase 8
-after that cycle that gives a write-back.
+after that cycle that gives a write-back. The write-back writes the codeword
+as its read corrected it, so an upset of that row after the edge of I and
+before the write-back is overwritten, and only reads issued in between see
+and count it.
 
 Together these rules drop every correction whose read was issued before a
 write to the same SRAM. After a write-back, a correction of the same row can only
