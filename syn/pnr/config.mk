@@ -31,15 +31,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Clock tree
-# Macro clock pins are clustered in pairs of neighbours at most 50 um apart
-# instead of fours up to the die size apart. A macro leaf buffer that lands on
-# a pin edge without free rows is moved away by the legalizer after the tree
-# is balanced, and the macros behind it see a late clock. Smaller clusters put
-# fewer macros behind such a buffer, so hold repair stays within its limit.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
-  -macro_clustering_size 2 -macro_clustering_max_diameter 50
-
 # Floorplan
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
