@@ -182,7 +182,7 @@ identical and laid out once. dct_tau keeps its row store in two slices of
 as the two slices, stage 1 (``dct_tau_column``), stages 2 and 3
 (``dct_tau_cand``) and its own logic. ``dct_jet_strip`` is only the wiring of its four
 children, so it has no own-logic unit and stays a black box of
-``dct_jet_glue``. dct_spy (37,114 cells) is laid out whole.
+``dct_jet_glue``. dct_spy (37,268 cells) is laid out whole.
 
 The floorplan makes a square core at ``CORE_UTILIZATION=40`` with a 1 um
 margin, and pins go on every second track of M4 (left and right) and M5 (top
@@ -223,8 +223,9 @@ These targets run part of the flow:
 Results
 ~~~~~~~
 
-31 of the 38 layout units pass and 7 have no finished layout. No unit has
-failed its check. The figures come from ``make pnr-<unit>`` and ``make
+31 of the 38 layout units pass, dct_spy stopped in clock tree synthesis in
+both of its runs, and 6 have no finished layout. No other unit has failed its
+check. The figures come from ``make pnr-<unit>`` and ``make
 pnr-check``. The cells are counted after synthesis by ``make
 pnr-synth-<unit>``. Time and memory are those of the layout after
 synthesis, on two threads of a shared machine with two or three units at a
@@ -251,6 +252,34 @@ detailed-routing iteration and at 8.9 GB 80% through the first, while three
 layouts shared the machine. Both were run again from the global route of
 that run (``make pnr-layout-<unit>``, which starts at the first missing
 result), so their time is that of detailed routing and the later steps.
+
+dct_spy has 16 macros (12 fakeram7_256x256, 3 fakeram_256x128 and one
+fakeram7_2048x39), and the macro placer puts them around the edge of the die.
+The top row sits against the core boundary, with its clock pins on that edge
+and no rows left between them and the boundary. Clock tree synthesis gives
+the macros their own tree, clustered in groups of up to four macros that may
+lie up to the die size apart, and puts each leaf buffer at the pin edge. The
+legalizer that runs after it then moved those buffers up to 86 um away, after
+the tree had been balanced, so the macros get their clock late. Timed with
+OpenSTA on that tree, rebuilt from the placement of ``make pnr-dct_spy`` with
+the same result, the clock reached the write port of
+``g_column[1].g_group[0]`` 221 ps after the flop that launches its write data
+(``capture_data_s2``) at BC, and with the macro's 50 ps hold time the data
+missed hold by 155.5 ps. Every failing write-data pin starts at a flop,
+none at a port. Hold repair found 2,303 failing endpoints and stopped at its
+buffer limit after 11,213 buffers, with the worst at -59.9 ps. The second run
+clustered the macro clock pins in pairs at most 50 um apart
+(``-macro_clustering_size 2 -macro_clustering_max_diameter 50``). Hold
+repair then met hold on the placement estimate with 8,962 buffers, but the
+legalizer could not place two of them, which the resizer had put above the
+top macro row, outside the core rows. We did not keep that setting, since it
+did not close the unit and would change the clock trees of the two dct_mem
+slices. Both failures come from the floorplan, which leaves no room for
+buffers between the top macro row and the core boundary. The first run used
+the RTL of commit f01e9fc. The second was synthesized from commit acf30c9,
+which gives the same netlist, and continued from the first run's placement
+(``make pnr-layout-dct_spy``), because the change touched only clock tree
+synthesis, so its time is that of clock tree synthesis alone.
 
 .. list-table::
    :header-rows: 1
@@ -674,16 +703,16 @@ result), so their time is that of detailed routing and the later steps.
      - 7.5
      - pass
    * - ``dct_spy``
-     - 37,114
+     - 37,268
      -
      -
      -
      -
      -
      -
-     -
-     -
-     - not laid out
+     - 48 min, then 4 min
+     - 1.5, then 1.1
+     - failed, both runs stopped in clock tree synthesis, the first at the hold buffer limit with -59.9 ps, the second when two of its 8,962 hold buffers could not be placed
 
 The cells of the own-logic units include a buffer that synthesis puts on
 every input port. Buffers are most of the cells of ``dct_jet_glue`` (8,051 of
