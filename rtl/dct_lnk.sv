@@ -2,14 +2,16 @@
 // Every lane is deskewed into a common alignment register and checked frame by frame
 // there. The verdict of word 8 zeroes a bad lane's towers as row group 0 is loaded,
 // two cycles before phase 0, and the crossing's sideband is registered with it.
+// The exchange repeater forwards the border core lanes from the ports, and in
+// exchange mode the core lanes enter the deskew through its delay of HX_DELAY + HOP.
 module dct_lnk
   import dct_pkg::*;
   import dct_lnk_pkg::*;
 #(
-    parameter  int CORE  = 16,
-    localparam int GRID  = CORE + 2 * HALO,
-    localparam int LANES = GRID * GRID / 16,
-    localparam int TPC   = GRID * GRID / 8
+    parameter  int CORE     = 16,
+    localparam int LANES    = lane_count(CORE),
+    localparam int TPC      = towers_per_cycle(CORE),
+    localparam int HX_LANES = hx_lanes(CORE)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,12 +21,19 @@ module dct_lnk
     input logic [LANES-1:0][LANE_WORD_W-1:0] lane_data,
 
     // Memory and configuration
-    input logic               mem_all_clear_done,
-    input logic [  LANES-1:0] cfg_lnk_lane_mask,
-    input logic [  BCN_W-1:0] cfg_lnk_orbit_len,
-    input logic [ORBIT_W-1:0] cfg_lnk_orbit_preset,
-    input logic               cfg_lnk_resync,
-    input logic               cfg_lnk_force_lock,
+    input logic                mem_all_clear_done,
+    input logic [   LANES-1:0] cfg_lnk_lane_mask,
+    input logic [   BCN_W-1:0] cfg_lnk_orbit_len,
+    input logic [ ORBIT_W-1:0] cfg_lnk_orbit_preset,
+    input logic                cfg_lnk_resync,
+    input logic                cfg_lnk_force_lock,
+    input logic [ HX_DIRS-1:0] cfg_lnk_hx_tx_en,
+    input logic [ HX_DIRS-1:0] cfg_lnk_hx_rx_en,
+    input logic [HX_HOP_W-1:0] cfg_lnk_hx_hop,
+
+    // Exchange outputs
+    output logic [HX_LANES-1:0]                  hx_valid,
+    output logic [HX_LANES-1:0][LANE_WORD_W-1:0] hx_data,
 
     // Datapath
     output dct_timing_t              lnk_all_timing,
@@ -41,6 +50,7 @@ module dct_lnk
     output logic                       lnk_cfg_locked,
     output logic                       lnk_cfg_seeking,
     output logic                       lnk_cfg_force_pending,
+    output logic                       lnk_cfg_exchange,
     output logic           [LANES-1:0] lnk_cfg_aligned,
     output logic           [LANES-1:0] lnk_mon_lane_error,
     output dct_lnk_check_t [LANES-1:0] lnk_mon_lane_check,
@@ -78,6 +88,50 @@ module dct_lnk
 
   assign lanes_ready = clear_done_q[LANE_START_DELAY-1];
 
+  // Exchange repeater and core-lane delay
+  localparam int CORE_LANES = (CORE / LANE_PATCH) * (CORE / LANE_PATCH);
+
+  logic [CORE_LANES-1:0] hx_lane_core_valid;
+  logic [CORE_LANES-1:0][LANE_WORD_W-1:0] hx_lane_core_data;
+  logic align_lnk_exchange;
+  logic [HX_HOP_W-1:0] align_hx_hop;
+
+  dct_lnk_hx #(
+      .CORE(CORE)
+  ) u_hx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lane_valid        (lane_valid),
+      .lane_data         (lane_data),
+      .cfg_hx_tx_en      (cfg_lnk_hx_tx_en),
+      .align_hx_hop      (align_hx_hop),
+      .hx_valid          (hx_valid),
+      .hx_data           (hx_data),
+      .hx_lane_core_valid(hx_lane_core_valid),
+      .hx_lane_core_data (hx_lane_core_data)
+  );
+
+  // Deskew inputs: a core lane takes the delayed word in exchange mode
+  localparam int CORE_PATCHES = CORE / LANE_PATCH;
+  localparam int GRID_PATCHES = grid_edge(CORE) / LANE_PATCH;
+
+  logic [LANES-1:0] deskew_valid_s0;
+  logic [LANES-1:0][LANE_WORD_W-1:0] deskew_data_s0;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_deskew
+    if (hx_lane_dir(CORE, lane) == HX_DIR_NONE) begin : g_core
+      localparam int CoreLane = (lane / GRID_PATCHES - 1) * CORE_PATCHES + lane % GRID_PATCHES - 1;
+
+      assign deskew_valid_s0[lane] = align_lnk_exchange ? hx_lane_core_valid[CoreLane]
+          : lane_valid[lane];
+      assign deskew_data_s0[lane] = align_lnk_exchange ? hx_lane_core_data[CoreLane]
+          : lane_data[lane];
+    end else begin : g_halo
+      assign deskew_valid_s0[lane] = lane_valid[lane];
+      assign deskew_data_s0[lane]  = lane_data[lane];
+    end
+  end
+
   // Lanes
   logic           [       LANES-1:0]                lane_align_bc0_s0;
   logic           [       LANES-1:0][PAYLOAD_W-1:0] lane_store_payload;
@@ -106,13 +160,24 @@ module dct_lnk
   logic                                             timing_lnk_issue;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int Direction = hx_lane_dir(CORE, lane);
+
+    logic lane_rx_en;
+
+    if (Direction == HX_DIR_NONE) begin : g_core
+      assign lane_rx_en = 1'b0;
+    end else begin : g_halo
+      assign lane_rx_en = cfg_lnk_hx_rx_en[Direction];
+    end
+
     dct_lnk_lane #(
+        .CORE   (CORE),
         .LANE_ID(lane)
     ) u_lane (
         .clk                    (clk),
         .rst_n                  (rst_n),
-        .lane_valid_s0          (lane_valid[lane]),
-        .lane_data_s0           (lane_data[lane]),
+        .lane_valid_s0          (deskew_valid_s0[lane]),
+        .lane_data_s0           (deskew_data_s0[lane]),
         .lnk_lane_enable        (lanes_ready),
         .cfg_lane_mask          (cfg_lnk_lane_mask[lane]),
         .timing_lane_word_s1    (timing_lane_word_s1),
@@ -123,6 +188,8 @@ module dct_lnk
         .align_lane_lock_tap    (align_lane_lock_tap[lane]),
         .align_lane_lock_aligned(align_lane_lock_aligned[lane]),
         .align_lane_unlock      (cfg_lnk_resync),
+        .align_lane_exchange    (align_lnk_exchange),
+        .cfg_lane_rx_en         (lane_rx_en),
         .spy_lane_play_enable   (spy_lnk_play_enable[lane]),
         .spy_lane_play_valid    (spy_lnk_play_valid[lane]),
         .spy_lane_play_data     (spy_lnk_play_data[lane]),
@@ -150,13 +217,18 @@ module dct_lnk
       .cfg_lnk_resync         (cfg_lnk_resync),
       .cfg_lnk_force_lock     (cfg_lnk_force_lock),
       .timing_align_issue     (timing_lnk_issue),
+      .cfg_lnk_hx_rx_en       (cfg_lnk_hx_rx_en),
+      .cfg_lnk_hx_hop         (cfg_lnk_hx_hop),
       .align_all_locked       (align_all_locked),
       .align_cfg_seeking      (lnk_cfg_seeking),
       .align_cfg_force_pending(lnk_cfg_force_pending),
       .align_lane_lock        (align_lane_lock),
       .align_lane_lock_tap    (align_lane_lock_tap),
       .align_lane_lock_aligned(align_lane_lock_aligned),
-      .align_timing_lock_word (align_timing_lock_word)
+      .align_timing_lock_word (align_timing_lock_word),
+      .align_lnk_exchange     (align_lnk_exchange),
+      .align_cfg_exchange     (lnk_cfg_exchange),
+      .align_hx_hop           (align_hx_hop)
   );
 
   dct_lnk_timing u_timing (

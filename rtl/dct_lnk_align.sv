@@ -1,9 +1,12 @@
-// Lane aligner: lock at a BC0 event.
+// Lane aligner: lock at a BC0 event, in the mode of the exchange setting.
 // While the block is unlocked and the datapath is empty, the first BC0 header opens a
 // collection of nine cycles that records every lane's first header by arrival offset. Three
-// cycles later the five-cycle window with the most lanes is chosen, and the block
-// locks if every unmasked lane sits in it or FORCE_LOCK is pending. A failed event
-// frees the collection for the next header at once.
+// cycles later the window of S + 1 offsets with the most lanes is chosen (S = 4 on
+// duplicated links, 5 in exchange mode), and the block locks if every unmasked lane
+// sits in it or FORCE_LOCK is pending. A failed event frees the collection for the
+// next header at once. The exchange setting (mode and hop) follows HX_CTRL one cycle
+// late and holds still from the first header of a collection to its decision, and
+// from a lock to the resync.
 module dct_lnk_align
   import dct_pkg::*;
   import dct_lnk_pkg::*;
@@ -13,12 +16,14 @@ module dct_lnk_align
     input logic clk,
     input logic rst_n,
 
-    input logic             lnk_align_ready,
-    input logic [LANES-1:0] lane_align_bc0_s0,
-    input logic [LANES-1:0] cfg_lnk_lane_mask,
-    input logic             cfg_lnk_resync,
-    input logic             cfg_lnk_force_lock,
-    input logic             timing_align_issue,
+    input logic                lnk_align_ready,
+    input logic [   LANES-1:0] lane_align_bc0_s0,
+    input logic [   LANES-1:0] cfg_lnk_lane_mask,
+    input logic                cfg_lnk_resync,
+    input logic                cfg_lnk_force_lock,
+    input logic                timing_align_issue,
+    input logic [ HX_DIRS-1:0] cfg_lnk_hx_rx_en,
+    input logic [HX_HOP_W-1:0] cfg_lnk_hx_hop,
 
     output logic                               align_all_locked,
     output logic                               align_cfg_seeking,
@@ -26,12 +31,19 @@ module dct_lnk_align
     output logic                               align_lane_lock,
     output logic [       LANES-1:0][TAP_W-1:0] align_lane_lock_tap,
     output logic [       LANES-1:0]            align_lane_lock_aligned,
-    output logic [WORD_INDEX_W-1:0]            align_timing_lock_word
+    output logic [WORD_INDEX_W-1:0]            align_timing_lock_word,
+    output logic                               align_lnk_exchange,
+    output logic                               align_cfg_exchange,
+    output logic [    HX_HOP_W-1:0]            align_hx_hop
 );
 
   localparam int OFFSETS = WORDS_PER_XING;
-  localparam int WINDOW = DESKEW_MAX + 1;
-  localparam int WINDOWS = OFFSETS - WINDOW + 1;
+  localparam int SPAN_SHORT = DESKEW_SPAN_DUPLICATED;
+  localparam int SPAN_LONG = DESKEW_SPAN_EXCHANGE;
+  localparam int WINDOW_SHORT = SPAN_SHORT + 1;
+  localparam int WINDOW_LONG = SPAN_LONG + 1;
+  localparam int WINDOWS = OFFSETS - WINDOW_SHORT + 1;
+  localparam int WINDOWS_LONG = OFFSETS - WINDOW_LONG + 1;
   localparam int OFFSET_W = $clog2(OFFSETS);
   localparam int WINDOW_INDEX_W = $clog2(WINDOWS);
   localparam int COUNT_W = $clog2(LANES + 1);
@@ -41,10 +53,9 @@ module dct_lnk_align
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   // The lock registers load at the end of cycle 11 after the first header, and
-  // the read point is that header's cycle plus window plus 4. The alignment register
-  // then holds word (7 - window) of the BC0 crossing.
+  // the read point is that header's cycle plus window plus S. The alignment register
+  // then holds word (11 - S - window) of the BC0 crossing.
   localparam int LOCK_CYCLE = 11;
-  localparam int LOCK_WORD_BASE = LOCK_CYCLE - DESKEW_MAX;
 
   function automatic logic [COUNT_W-1:0] count_ones(input logic [LANES-1:0] bits);
     logic [COUNT_W-1:0] level[2*LANES];
@@ -72,14 +83,33 @@ module dct_lnk_align
 
   assign seeking = lnk_align_ready && !locked_q && (drain_q == '0);
 
-  // Collection
+  // Exchange setting
+  logic collect_open;
   logic collecting_q;
+  logic collect_done_q;
+  logic event_valid_q;
+  logic setting_follow;
+  logic exchange_q;
+  logic [HX_HOP_W-1:0] hop_q;
+
+  assign setting_follow = cfg_lnk_resync || !(locked_q || lock_now || collect_open
+      || collecting_q || collect_done_q || event_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exchange_q <= 1'b0;
+      hop_q <= '0;
+    end else if (setting_follow) begin
+      exchange_q <= cfg_lnk_hx_rx_en != '0;
+      hop_q <= cfg_lnk_hx_hop;
+    end
+  end
+
+  // Collection
   logic [OFFSET_W-1:0] offset_q;
   logic [LANES-1:0][OFFSETS-1:0] hits_q;
-  logic collect_open;
   logic collect_last;
   logic collect_stop;
-  logic collect_done_q;
 
   assign collect_open = seeking && !collecting_q && |lane_align_bc0_s0;
   assign collect_last = collecting_q && (int'(offset_q) == OFFSETS - 1);
@@ -120,8 +150,8 @@ module dct_lnk_align
     end
   end
 
-  // Event stage: lanes per window
-  logic event_valid_q;
+  // Event stage: lanes per window. The last short window has no long one, so it
+  // takes part on duplicated links only.
   logic [LANES-1:0][OFFSETS-1:0] event_hits_q;
   logic [WINDOWS-1:0][COUNT_W-1:0] event_count_q;
   logic [WINDOWS-1:0] event_all_in_q;
@@ -130,11 +160,19 @@ module dct_lnk_align
   logic [WINDOWS-1:0] window_all_in;
 
   for (genvar window = 0; window < WINDOWS; window++) begin : g_window
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign window_inside[window][lane] = |hits_q[lane][window+:WINDOW];
+    if (window < WINDOWS_LONG) begin : g_both
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        assign window_inside[window][lane] = |hits_q[lane][window+:WINDOW_SHORT]
+            || (exchange_q && hits_q[lane][window+WINDOW_SHORT]);
+      end
+    end else begin : g_short
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+        assign window_inside[window][lane] = !exchange_q && |hits_q[lane][window+:WINDOW_SHORT];
+      end
     end
-    assign window_count[window]  = count_ones(window_inside[window]);
-    assign window_all_in[window] = &(window_inside[window] | cfg_lnk_lane_mask);
+    assign window_count[window] = count_ones(window_inside[window]);
+    assign window_all_in[window] = &(window_inside[window] | cfg_lnk_lane_mask)
+        && (window < WINDOWS_LONG || !exchange_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,20 +236,31 @@ module dct_lnk_align
     end
   end
 
-  // Lock stage: a lane holds at most one hit, its first header
   assign lock_now = decide_valid_q && decide_lock_q && !cfg_lnk_resync;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lock_tap
-    logic [WINDOW-1:0] window_hits;
-    logic [ TAP_W-1:0] header_tap;
+  // Lock stage: a lane holds at most one hit, its first header, and takes tap
+  // S - slot. The long window's last slot lies past offset 8 for the last short window.
+  logic [TAP_W-1:0] span;
+  logic [OFFSET_W-1:0] window_first;
 
-    assign window_hits = event_hits_q[lane][OFFSET_W'(decide_window_q)+:WINDOW];
+  assign window_first = OFFSET_W'(decide_window_q);
+
+  assign span = exchange_q ? TAP_W'(SPAN_LONG) : TAP_W'(SPAN_SHORT);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lock_tap
+    logic [OFFSETS:0] lane_hits;
+    logic [WINDOW_LONG-1:0] window_hits;
+    logic [TAP_W-1:0] header_tap;
+
+    assign lane_hits = {1'b0, event_hits_q[lane]};
+    assign window_hits[WINDOW_SHORT-1:0] = lane_hits[window_first+:WINDOW_SHORT];
+    assign window_hits[WINDOW_SHORT] = exchange_q && lane_hits[window_first+OFFSET_W'(WINDOW_SHORT)];
 
     always_comb begin
       header_tap = '0;
-      for (int slot = 0; slot < WINDOW; slot++) begin
+      for (int slot = 0; slot < WINDOW_LONG; slot++) begin
         if (window_hits[slot]) begin
-          header_tap = TAP_W'(DESKEW_MAX - slot);
+          header_tap = span - TAP_W'(slot);
         end
       end
     end
@@ -241,6 +290,10 @@ module dct_lnk_align
   assign align_cfg_seeking = seeking;
   assign align_cfg_force_pending = force_pending_q;
   assign align_lane_lock = lock_now;
-  assign align_timing_lock_word = WORD_INDEX_W'(LOCK_WORD_BASE) - WORD_INDEX_W'(decide_window_q);
+  assign align_timing_lock_word = WORD_INDEX_W'(LOCK_CYCLE) - WORD_INDEX_W'(span)
+      - WORD_INDEX_W'(decide_window_q);
+  assign align_lnk_exchange = exchange_q;
+  assign align_cfg_exchange = locked_q && exchange_q;
+  assign align_hx_hop = hop_q;
 
 endmodule

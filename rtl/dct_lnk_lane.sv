@@ -1,13 +1,14 @@
 // One link lane: deskew taps, frame checks and the capture of the tower payload.
-// The lane word goes through a four-word delay line, and the tap picks the word that
+// The lane word goes through a ten-word delay line, and the tap picks the word that
 // reaches the alignment register. At the BC0 crossing of every orbit the tap moves to
-// a BC0 header among the five positions, which is how a lane relocks. The CRC runs on
-// the aligned words, so the verdict of word 8 is ready one cycle after that word
-// reaches the alignment register.
+// a BC0 header among the 2S + 1 newest positions, which is how a lane relocks or
+// joins after the lock. The CRC runs on the aligned words, so the verdict of word 8
+// is ready one cycle after that word reaches the alignment register.
 module dct_lnk_lane
   import dct_pkg::*;
   import dct_lnk_pkg::*;
 #(
+    parameter int CORE    = 16,
     parameter int LANE_ID = 0
 ) (
     input logic clk,
@@ -28,6 +29,8 @@ module dct_lnk_lane
     input logic [       TAP_W-1:0] align_lane_lock_tap,
     input logic                    align_lane_lock_aligned,
     input logic                    align_lane_unlock,
+    input logic                    align_lane_exchange,
+    input logic                    cfg_lane_rx_en,
 
     // Spy tap and playback word
     input  logic                   spy_lane_play_enable,
@@ -47,11 +50,14 @@ module dct_lnk_lane
     output logic                           lane_lnk_relocked
 );
 
-  localparam int POSITIONS = DESKEW_MAX + 1;
+  localparam int POSITIONS = DESKEW_TAPS;
+  localparam int DELAY = DESKEW_TAPS - 1;
   localparam int CRC_W = dct_crc_pkg::CRC16_W;
   localparam int CRC_IN_W = CRC_W + LANE_WORD_W;
   localparam int PAYLOAD_WORDS = (PAYLOAD_W + LANE_WORD_W - 1) / LANE_WORD_W;
   localparam logic [LANE_ID_W-1:0] LANE_ID_VALUE = LANE_ID_W'(LANE_ID);
+  localparam bit HALO_LANE = hx_lane_dir(CORE, LANE_ID) != HX_DIR_NONE;
+  localparam logic [LANE_ID_W-1:0] SOURCE_ID_VALUE = LANE_ID_W'(hx_source_id(CORE, LANE_ID));
   localparam logic [SYNC_MARKER_W:0] BC0_HEADER = {SYNC_MARKER, 1'b1};
 
   // Word 0 fields
@@ -83,10 +89,10 @@ module dct_lnk_lane
   localparam logic [CRC_W-1:0][CRC_IN_W-1:0] CRC_MATRIX = crc_matrix();
 
   // Delay line
-  logic [DESKEW_MAX-1:0]                  delay_valid_q;
-  logic [DESKEW_MAX-1:0]                  delay_bc0_q;
-  logic [DESKEW_MAX-1:0][LANE_WORD_W-1:0] delay_data_q;
-  logic                                   port_bc0_s0;
+  logic [DELAY-1:0]                  delay_valid_q;
+  logic [DELAY-1:0]                  delay_bc0_q;
+  logic [DELAY-1:0][LANE_WORD_W-1:0] delay_data_q;
+  logic                              port_bc0_s0;
 
   assign port_bc0_s0 = lane_valid_s0 && (lane_data_s0[LANE_WORD_W-1:BC0_BIT] == BC0_HEADER);
   assign lane_align_bc0_s0 = port_bc0_s0 && !cfg_lane_mask;
@@ -96,14 +102,14 @@ module dct_lnk_lane
       delay_valid_q <= '0;
       delay_bc0_q   <= '0;
     end else if (lnk_lane_enable) begin
-      delay_valid_q <= {delay_valid_q[DESKEW_MAX-2:0], lane_valid_s0};
-      delay_bc0_q   <= {delay_bc0_q[DESKEW_MAX-2:0], port_bc0_s0};
+      delay_valid_q <= {delay_valid_q[DELAY-2:0], lane_valid_s0};
+      delay_bc0_q   <= {delay_bc0_q[DELAY-2:0], port_bc0_s0};
     end
   end
 
   always_ff @(posedge clk) begin
     if (lnk_lane_enable) begin
-      delay_data_q <= {delay_data_q[DESKEW_MAX-2:0], lane_data_s0};
+      delay_data_q <= {delay_data_q[DELAY-2:0], lane_data_s0};
     end
   end
 
@@ -118,32 +124,43 @@ module dct_lnk_lane
   assign position_bc0   = {delay_bc0_q, port_bc0_s0};
   assign position_data  = {delay_data_q, lane_data_s0};
 
-  // Relock. Payload words can carry the header pattern too, so an aligned lane whose
-  // own tap still holds a header keeps it, and otherwise the newest header wins.
-  logic [TAP_W-1:0] tap_q;
-  logic             aligned_q;
-  logic [RUN_W-1:0] bad_run_q;
-  logic [TAP_W-1:0] newest_tap;
-  logic             header_at_tap;
-  logic [TAP_W-1:0] relock_tap;
-  logic             relock_take;
-  logic [TAP_W-1:0] tap_select;
+  // Relock over taps 0 to 2S of the held mode. Payload words can carry the header
+  // pattern too, so an aligned lane whose own tap still holds a header keeps it, and
+  // otherwise the newest header wins.
+  logic [POSITIONS-1:0] relock_range;
+  logic [POSITIONS-1:0] range_bc0;
+  logic [    TAP_W-1:0] tap_q;
+  logic                 aligned_q;
+  logic [    RUN_W-1:0] bad_run_q;
+  logic [    TAP_W-1:0] newest_tap;
+  logic                 header_at_tap;
+  logic [    TAP_W-1:0] relock_tap;
+  logic                 relock_take;
+  logic [    TAP_W-1:0] tap_select;
+
+  always_comb begin
+    for (int position = 0; position < POSITIONS; position++) begin
+      relock_range[position] = position <= 2 * DESKEW_SPAN_DUPLICATED || align_lane_exchange;
+    end
+  end
+
+  assign range_bc0 = position_bc0 & relock_range;
 
   always_comb begin
     newest_tap = '0;
     header_at_tap = 1'b0;
     for (int position = POSITIONS - 1; position >= 0; position--) begin
-      if (position_bc0[position]) begin
+      if (range_bc0[position]) begin
         newest_tap = TAP_W'(position);
       end
       if (int'(tap_q) == position) begin
-        header_at_tap = position_bc0[position];
+        header_at_tap = range_bc0[position];
       end
     end
   end
 
   assign relock_tap  = aligned_q && header_at_tap ? tap_q : newest_tap;
-  assign relock_take = timing_lane_relock && !cfg_lane_mask && |position_bc0;
+  assign relock_take = timing_lane_relock && !cfg_lane_mask && |range_bc0;
   assign tap_select  = relock_take ? relock_tap : tap_q;
 
   always_comb begin
@@ -202,9 +219,11 @@ module dct_lnk_lane
     end
   end
 
-  // Header and valid checks, collected until word 8
+  // Header and valid checks, collected until word 8. A halo lane compares its ID
+  // with both expectations here, and RX_EN picks one at the verdict with LANE_MASK.
   logic marker_bad_q;
   logic lane_id_bad_q;
+  logic lane_id_select;
   logic bcn_bad_q;
   logic bc0_bad_q;
   logic invalid_seen_q;
@@ -216,6 +235,23 @@ module dct_lnk_lane
       bcn_bad_q     <= aligned_data_s1[BCN_LSB+:BCN_W] != timing_lane_bcn_s1;
       bc0_bad_q     <= aligned_data_s1[BC0_BIT] != (timing_lane_bcn_s1 == '0);
     end
+  end
+
+  if (HALO_LANE) begin : g_source_id
+    logic source_id_bad_q;
+
+    always_ff @(posedge clk) begin
+      if (first_word_s1) begin
+        source_id_bad_q <= aligned_data_s1[LANE_ID_LSB+:LANE_ID_W] != SOURCE_ID_VALUE;
+      end
+    end
+
+    assign lane_id_select = cfg_lane_rx_en ? source_id_bad_q : lane_id_bad_q;
+  end else begin : g_own_id
+    logic unused_rx_en;
+
+    assign unused_rx_en   = cfg_lane_rx_en;
+    assign lane_id_select = lane_id_bad_q;
   end
 
   always_ff @(posedge clk) begin
@@ -230,7 +266,7 @@ module dct_lnk_lane
 
   assign check_s1.word_invalid = invalid_seen_q || !aligned_valid_s1;
   assign check_s1.marker = marker_bad_q;
-  assign check_s1.lane_id = lane_id_bad_q;
+  assign check_s1.lane_id = lane_id_select;
   assign check_s1.bcn = bcn_bad_q;
   assign check_s1.bc0 = bc0_bad_q;
   assign check_s1.crc = aligned_data_s1[CRC_W-1:0] != crc_q;

@@ -4,7 +4,7 @@ package dct_lnk_pkg;
 
   import dct_pkg::*;
 
-  localparam int TAP_W = $clog2(DESKEW_MAX + 1);
+  localparam int TAP_W = $clog2(DESKEW_TAPS);
   localparam int WORD_INDEX_W = $clog2(WORDS_PER_XING);
   localparam int PAYLOAD_W = TOWERS_PER_LANE * RAW_TOWER_W;
   localparam int RUN_W = $clog2(BAD_RUN_UNLOCK);

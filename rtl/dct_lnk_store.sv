@@ -9,9 +9,9 @@ module dct_lnk_store
   import dct_lnk_pkg::*;
 #(
     parameter  int CORE  = 16,
-    localparam int GRID  = CORE + 2 * HALO,
-    localparam int LANES = GRID * GRID / 16,
-    localparam int TPC   = GRID * GRID / 8
+    localparam int GRID  = grid_edge(CORE),
+    localparam int LANES = lane_count(CORE),
+    localparam int TPC   = towers_per_cycle(CORE)
 ) (
     input logic clk,
 

@@ -5,14 +5,13 @@ module dct_lnk_chk
   import dct_lnk_pkg::*;
 #(
     parameter  int CORE  = 16,
-    localparam int GRID  = CORE + 2 * HALO,
-    localparam int LANES = GRID * GRID / 16,
-    localparam int TPC   = GRID * GRID / 8
+    localparam int LANES = lane_count(CORE),
+    localparam int TPC   = towers_per_cycle(CORE)
 ) (
     input logic                                               clk,
     input logic                                               rst_n,
-    input logic           [       LANES-1:0]                  lane_valid,
-    input logic           [       LANES-1:0][LANE_WORD_W-1:0] lane_data,
+    input logic           [       LANES-1:0]                  deskew_valid,
+    input logic           [       LANES-1:0][LANE_WORD_W-1:0] deskew_data,
     input logic           [       LANES-1:0]                  cfg_lnk_lane_mask,
     input logic                                               cfg_lnk_resync,
     input logic                                               mem_all_clear_done,
@@ -167,8 +166,8 @@ module dct_lnk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lnk_mon_errors.valid |=> !lnk_mon_errors.valid);
 
-  // Lock timing. The first BC0 header of a collection is watched at the lane
-  // ports, and LOCKED may rise only LOCK_RISE cycles after such a header.
+  // Lock timing. The first BC0 header of a collection is watched at the deskew
+  // inputs, and LOCKED may rise only LOCK_RISE cycles after such a header.
   localparam int LOCK_RISE = 12;
   localparam int BC0_BIT = LANE_WORD_W - SYNC_MARKER_W - 1;
   localparam int COLLECT_W = $clog2(WORDS_PER_XING);
@@ -178,8 +177,8 @@ module dct_lnk_chk
   logic [COLLECT_W-1:0] collect_left_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_port_header
-    assign port_header[lane] = lane_valid[lane] && lane_data[lane][BC0_BIT]
-        && (lane_data[lane][LANE_WORD_W-1-:SYNC_MARKER_W] == SYNC_MARKER)
+    assign port_header[lane] = deskew_valid[lane] && deskew_data[lane][BC0_BIT]
+        && (deskew_data[lane][LANE_WORD_W-1-:SYNC_MARKER_W] == SYNC_MARKER)
         && !cfg_lnk_lane_mask[lane];
   end
 
@@ -232,8 +231,8 @@ bind dct_lnk dct_lnk_chk #(
 ) u_dct_lnk_chk (
     .clk                (clk),
     .rst_n              (rst_n),
-    .lane_valid         (lane_valid),
-    .lane_data          (lane_data),
+    .deskew_valid       (deskew_valid_s0),
+    .deskew_data        (deskew_data_s0),
     .cfg_lnk_lane_mask  (cfg_lnk_lane_mask),
     .cfg_lnk_resync     (cfg_lnk_resync),
     .mem_all_clear_done (mem_all_clear_done),
