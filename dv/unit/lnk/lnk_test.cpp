@@ -1,7 +1,9 @@
 // Aligner test of dct_lnk. A transmitter drives the lanes with skew, slips and frame
 // faults, and a model of the lock, tap and frame check rules, written from the
 // specification, predicts every processed crossing: its phase 0 cycle, sideband,
-// towers, lane-bad map and error report.
+// towers, lane-bad map and error report. The model follows both alignment modes, with
+// the core lanes delayed by HX_DELAY + HOP in exchange mode and the halo lanes sent
+// as a neighbour's exchange outputs would arrive.
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -32,7 +34,10 @@ constexpr int PATCHES = GRID / 4;
 constexpr int TOWERS_PER_LANE = 16;
 constexpr int TOWER_W = 22;
 constexpr int WORDS = 9;
-constexpr int DESKEW = 4;
+constexpr int SPAN_DUPLICATED = 4;
+constexpr int SPAN_EXCHANGE = 5;
+constexpr int HX_DELAY = 2;
+constexpr int LOCK_RISE = 12;
 constexpr int BAD_RUN = 3;
 constexpr int FIRST_BCN = 2;
 constexpr int LATENCY = 72;
@@ -121,6 +126,35 @@ uint32_t payload_tower(const std::vector<Word>& words, int tower) {
 
 bool is_bc0_header(const Word& word) { return word.valid && (word.data >> 55) == BC0_HEADER; }
 
+// Exchange geometry. A halo lane's direction names the side of the grid where it
+// lies (0 eta+, 1 eta-, 2 phi+, 3 phi-, then the corners eta+phi+, eta-phi+,
+// eta+phi-, eta-phi-), and -1 marks a core lane.
+int lane_direction(int lane) {
+  int row = lane / PATCHES;
+  int column = lane % PATCHES;
+  int eta = column == 0 ? -1 : (column == PATCHES - 1 ? 1 : 0);
+  int phi = row == 0 ? -1 : (row == PATCHES - 1 ? 1 : 0);
+  if (eta == 0 && phi == 0) return -1;
+  if (phi == 0) return eta > 0 ? 0 : 1;
+  if (eta == 0) return phi > 0 ? 2 : 3;
+  if (phi > 0) return eta > 0 ? 4 : 5;
+  return eta > 0 ? 6 : 7;
+}
+
+bool is_core_lane(int lane) { return lane_direction(lane) < 0; }
+
+// The neighbour's patch: moved CORE/4 patches towards the core in each coordinate
+// where the halo patch lies in the halo
+int source_id(int lane) {
+  int row = lane / PATCHES;
+  int column = lane % PATCHES;
+  if (column == 0) column = CORE / 4;
+  if (column == PATCHES - 1) column = PATCHES - 1 - CORE / 4;
+  if (row == 0) row = CORE / 4;
+  if (row == PATCHES - 1) row = PATCHES - 1 - CORE / 4;
+  return row * PATCHES + column;
+}
+
 // Lane transmitter: one frame per lane every nine cycles, through a per-lane queue
 // that holds the lane's skew
 struct Transmitter {
@@ -135,6 +169,11 @@ struct Transmitter {
   std::vector<std::deque<Word>> queues = std::vector<std::deque<Word>>(LANES);
   std::map<std::pair<int, long>, Fault> faults;
   std::vector<bool> dead = std::vector<bool>(LANES, false);
+  std::vector<int> ids = [] {
+    std::vector<int> own(LANES);
+    for (int lane = 0; lane < LANES; lane++) own[lane] = lane;
+    return own;
+  }();
   std::vector<std::vector<long>> bc0_cycles = std::vector<std::vector<long>>(LANES);
 
   int bcn_of(long index) const { return static_cast<int>((bcn_start + index) % orbit_len); }
@@ -158,7 +197,7 @@ struct Transmitter {
   std::vector<Word> make_frame(int lane, int bcn, Fault fault) {
     std::vector<Word> words(WORDS);
     uint64_t header = (uint64_t{0xBC} << 56) | (uint64_t{bcn == 0} << 55) | ((rng() & 7) << 52) |
-                      (uint64_t(bcn) << 40) | (uint64_t(lane) << 32) | (rng() & 0xFFFFFFFF);
+                      (uint64_t(bcn) << 40) | (uint64_t(ids[lane]) << 32) | (rng() & 0xFFFFFFFF);
     switch (fault) {
       case FAULT_MARKER: header ^= uint64_t(1 + rng() % 255) << 56; break;
       case FAULT_LANE_ID: header ^= uint64_t(1 + rng() % 255) << 32; break;
@@ -239,7 +278,19 @@ struct Model {
   uint32_t preset = 0;
   uint64_t mask = 0;
   bool force_pending = false;
+  unsigned rx_en = 0;
+  int hop = 0;
 
+  // Exchange setting: HX_CTRL of the cycle before, held from the first header of a
+  // collection to its decision and from a lock to the resync
+  unsigned previous_rx_en = 0;
+  int previous_hop = 0;
+  bool exchange = false;
+  int held_hop = 0;
+  long hold_until = -1;
+  long locked_from = 0;
+
+  std::vector<std::vector<Word>> ports = std::vector<std::vector<Word>>(LANES);
   std::vector<std::vector<Word>> history = std::vector<std::vector<Word>>(LANES);
   bool locked = false;
   long read_point = 0;
@@ -260,11 +311,30 @@ struct Model {
   int locks = 0;
   int last_window = -1;
   long last_lock_header = -1;
+  bool last_lock_exchange = false;
   int relocks = 0;
   int lost_lanes = 0;
   int kind_count[KIND_COUNT] = {};
 
   bool masked(int lane) const { return (mask >> lane) & 1; }
+
+  int span() const { return exchange ? SPAN_EXCHANGE : SPAN_DUPLICATED; }
+
+  bool locked_status(long cycle) const { return locked && cycle >= locked_from; }
+
+  // A halo lane whose direction receives through the exchange expects the source ID
+  int expected_id(int lane) const {
+    int direction = lane_direction(lane);
+    return direction >= 0 && ((rx_en >> direction) & 1) ? source_id(lane) : lane;
+  }
+
+  // The word at a lane's deskew input: a core lane's port word of HX_DELAY + HOP
+  // cycles before in exchange mode
+  Word deskew_word(int lane, long cycle) const {
+    if (!exchange || !is_core_lane(lane)) return ports[lane][cycle];
+    long source = cycle - (HX_DELAY + held_hop);
+    return source >= 0 ? ports[lane][source] : Word{false, 0};
+  }
 
   uint64_t aligned_map() const {
     uint64_t map = 0;
@@ -274,12 +344,25 @@ struct Model {
     return map;
   }
 
-  void step(long cycle, const std::vector<Word>& in, bool clear_done, bool resync, bool force) {
-    for (int lane = 0; lane < LANES; lane++) history[lane].push_back(in[lane]);
+  void step(long cycle, const std::vector<Word>& ports_in, bool clear_done, bool resync,
+            bool force) {
+    if (!locked && cycle > hold_until) {
+      exchange = previous_rx_en != 0;
+      held_hop = previous_hop;
+    }
+    previous_rx_en = rx_en;
+    previous_hop = hop;
+    std::vector<Word> in(LANES);
+    for (int lane = 0; lane < LANES; lane++) {
+      ports[lane].push_back(ports_in[lane]);
+      in[lane] = deskew_word(lane, cycle);
+      history[lane].push_back(in[lane]);
+    }
     if (force) force_pending = true;
     if (resync) {
       locked = false;
       collecting = false;
+      hold_until = -1;
       for (int lane = 0; lane < LANES; lane++) {
         aligned[lane] = false;
         run[lane] = 0;
@@ -324,25 +407,28 @@ struct Model {
     } else if (seeking(cycle, clear_done) && any) {
       collecting = true;
       first_header = cycle;
+      hold_until = cycle + LOCK_RISE - 1;
       for (int lane = 0; lane < LANES; lane++) hits[lane] = header[lane] ? 1 : 0;
     }
   }
 
   void evaluate() {
-    constexpr int WINDOW_MASK = (1 << (DESKEW + 1)) - 1;
-    int count[WORDS - DESKEW] = {};
-    for (int window = 0; window < WORDS - DESKEW; window++) {
+    const int deskew = span();
+    const int window_mask = (1 << (deskew + 1)) - 1;
+    const int windows = WORDS - deskew;
+    std::vector<int> count(windows, 0);
+    for (int window = 0; window < windows; window++) {
       for (int lane = 0; lane < LANES; lane++) {
-        if (hits[lane] & (WINDOW_MASK << window)) count[window]++;
+        if (hits[lane] & (window_mask << window)) count[window]++;
       }
     }
     int best = 0;
-    for (int window = 1; window < WORDS - DESKEW; window++) {
+    for (int window = 1; window < windows; window++) {
       if (count[window] > count[best]) best = window;
     }
     bool all_in = true;
     for (int lane = 0; lane < LANES; lane++) {
-      if (!masked(lane) && !(hits[lane] & (WINDOW_MASK << best))) all_in = false;
+      if (!masked(lane) && !(hits[lane] & (window_mask << best))) all_in = false;
     }
     bool lock = all_in || force_pending;
     force_pending = false;
@@ -351,15 +437,17 @@ struct Model {
     if (!lock) return;
     locks++;
     locked = true;
+    locked_from = first_header + LOCK_RISE;
     last_window = best;
     last_lock_header = first_header;
-    read_point = first_header + best + DESKEW;
+    last_lock_exchange = exchange;
+    read_point = first_header + best + deskew;
     for (int lane = 0; lane < LANES; lane++) {
-      int window_hits = (hits[lane] >> best) & WINDOW_MASK;
+      int window_hits = (hits[lane] >> best) & window_mask;
       aligned[lane] = window_hits != 0;
       run[lane] = 0;
-      for (int slot = 0; slot <= DESKEW; slot++) {
-        if ((window_hits >> slot) & 1) tap[lane] = DESKEW - slot;
+      for (int slot = 0; slot <= deskew; slot++) {
+        if ((window_hits >> slot) & 1) tap[lane] = deskew - slot;
       }
     }
   }
@@ -371,7 +459,7 @@ struct Model {
       // An aligned lane keeps a tap that still holds a header, else the newest wins
       long kept = cycle - tap[lane];
       bool keep = aligned[lane] && is_bc0_header(history[lane][kept]);
-      for (long arrival = cycle; arrival >= cycle - DESKEW; arrival--) {
+      for (long arrival = cycle; arrival >= cycle - 2 * span(); arrival--) {
         if (!is_bc0_header(history[lane][arrival])) continue;
         if (keep) arrival = kept;
         int new_tap = static_cast<int>(cycle - arrival);
@@ -410,7 +498,9 @@ struct Model {
         }
         uint64_t header = words[0].data;
         if ((header >> 56) != 0xBC) kinds |= 1 << KIND_MARKER;
-        if (((header >> 32) & 0xFF) != static_cast<uint64_t>(lane)) kinds |= 1 << KIND_LANE_ID;
+        if (((header >> 32) & 0xFF) != static_cast<uint64_t>(expected_id(lane))) {
+          kinds |= 1 << KIND_LANE_ID;
+        }
         if (((header >> 40) & 0xFFF) != static_cast<uint64_t>(result.bcn)) kinds |= 1 << KIND_BCN;
         if (((header >> 55) & 1) != static_cast<uint64_t>(result.bcn == 0)) kinds |= 1 << KIND_BC0;
         if ((words[WORDS - 1].data & 0xFFFF) != frame_crc(words)) kinds |= 1 << KIND_CRC;
@@ -463,6 +553,13 @@ struct Bench {
   uint64_t mask = 0;
   uint32_t orbit_len = 16;
   uint32_t preset = 0;
+  unsigned tx_en = 0xFF;
+  unsigned rx_en = 0;
+  int hop = 0;
+
+  // First cycles in which LOCKED and EXCHANGE read 1
+  long locked_rise = -1;
+  long exchange_rise = -1;
 
   explicit Bench(VerilatedContext* ctx) : context(ctx), top(new Vtb{ctx}) {}
   ~Bench() {
@@ -491,6 +588,9 @@ struct Bench {
     top->cfg_lnk_orbit_preset = preset;
     top->cfg_lnk_resync = resync;
     top->cfg_lnk_force_lock = force;
+    top->cfg_lnk_hx_tx_en = tx_en;
+    top->cfg_lnk_hx_rx_en = rx_en;
+    top->cfg_lnk_hx_hop = hop;
 
     // No playback in this testbench
     top->spy_lnk_play_enable = 0;
@@ -516,6 +616,10 @@ struct Bench {
     model.orbit_len = orbit_len;
     model.preset = preset;
     model.mask = mask;
+    model.rx_en = rx_en;
+    model.hop = hop;
+    locked_rise = -1;
+    exchange_rise = -1;
     cycle = 0;
   }
 
@@ -525,6 +629,8 @@ struct Bench {
     model.mask = mask;
     model.orbit_len = orbit_len;
     model.preset = preset;
+    model.rx_en = rx_en;
+    model.hop = hop;
     drive(in);
     top->clk = 0;
     top->eval();
@@ -576,6 +682,11 @@ struct Bench {
               (lanes_used() && !top->lnk_cfg_locked && cycle >= model.drain_until),
           "seeking while unlocked, after the clear and the drain");
     if (top->lnk_cfg_locked) check(model.locked, "locked only after a lock event");
+    if (model.locked_status(cycle)) check(top->lnk_cfg_locked, "locked from H + 12");
+    check(top->lnk_cfg_exchange == (top->lnk_cfg_locked && model.exchange),
+          "EXCHANGE while locked in exchange mode");
+    if (top->lnk_cfg_locked && locked_rise < 0) locked_rise = cycle;
+    if (top->lnk_cfg_exchange && exchange_rise < 0) exchange_rise = cycle;
 
     const Expected* slot = nullptr;
     auto found = model.expected.upper_bound(cycle);
@@ -766,11 +877,13 @@ void scenario_window_choice(Bench& bench) {
   bench.check(bench.model.locks == 0, "lane 0 outside the window blocks the lock");
   bench.run(30);
   bench.force = true;
-  lock_and_run(bench, 20);
+  bench.run_until([&] { return bench.model.locks > 0; }, 40L * 16 * WORDS);
   bench.check(bench.model.last_window == 4, "window 4 chosen");
   bench.check(!bench.model.aligned[0] && bench.model.aligned[1], "lane 0 left out");
+  // Lane 0 arrives 8 cycles before the read point, the earliest tap of the relock range
   bench.run(2L * 16 * WORDS);
-  bench.check(!bench.model.aligned[0], "lane 0 never inside the relock range");
+  bench.check(bench.model.aligned[0] && bench.model.tap[0] == 2 * SPAN_DUPLICATED,
+              "lane 0 joins at tap 8 at BCN 0");
 }
 
 void scenario_window_tie(Bench& bench) {
@@ -987,6 +1100,189 @@ void scenario_random(Bench& bench) {
   bench.check(bench.model.lost_lanes > 0 && bench.model.relocks > 0, "losses and relocks seen");
 }
 
+// Exchange mode: the core lanes at their detector skew, and each halo lane at its
+// detector skew plus HX_DELAY + HOP and a hop spread of 0 or 1, carrying the source
+// ID where its direction's RX_EN bit is set
+void start_exchange(Bench& bench, int hop, const std::vector<int>& skews,
+                    const std::vector<int>& spread, unsigned rx_en = 0xFF) {
+  bench.rx_en = rx_en;
+  bench.hop = hop;
+  std::vector<int> port_skews(LANES);
+  for (int lane = 0; lane < LANES; lane++) {
+    int direction = lane_direction(lane);
+    port_skews[lane] = skews[lane] + (direction < 0 ? 0 : HX_DELAY + hop + spread[lane]);
+    if (direction >= 0 && ((rx_en >> direction) & 1)) bench.tx.ids[lane] = source_id(lane);
+  }
+  start(bench, port_skews);
+}
+
+// The earliest port BC0 header of a lane whose deskew input reaches it at or after
+// the lock's first header
+long lock_header_at_port(Bench& bench, int lane, int delay) {
+  for (long header : bench.tx.bc0_cycles[lane]) {
+    if (header - bench.tx_offset + delay >= bench.model.last_lock_header) return header;
+  }
+  return -1;
+}
+
+// Exchange lock at skews 0 to 4 and spreads 0 and 1: a 6-offset window, LOCKED and
+// EXCHANGE from H + 12, and phase 0 of BCN 2 at E + HOP + 9 + 18 for a core lane
+// whose port word 8 is at E, so the output is at E + HOP + 79
+void scenario_exchange_lock(Bench& bench, int hop) {
+  std::mt19937 rng(static_cast<unsigned>(hop) + 3);
+  std::vector<int> skews = skew_pattern(5);
+  std::vector<int> spread(LANES);
+  for (auto& value : spread) value = static_cast<int>(rng() % 2);
+  start_exchange(bench, hop, skews, spread);
+  lock_and_run(bench, 40);
+  Model& model = bench.model;
+  bench.check(model.events == 1 && model.locks == 1, "locked at the first BC0 event");
+  bench.check(model.last_lock_exchange && model.last_window == 0, "exchange mode, window 0");
+  bench.check(model.aligned_map() == lane_bit(LANES) - 1, "every lane aligned");
+  bench.check(bench.locked_rise == model.last_lock_header + LOCK_RISE, "LOCKED from H + 12");
+  bench.check(bench.exchange_rise == bench.locked_rise, "EXCHANGE with LOCKED");
+  // Lane 10 is a core lane at skew 0 in both builds
+  long header = lock_header_at_port(bench, 10, HX_DELAY + hop);
+  long word8 = header - bench.tx_offset + WORDS - 1;
+  auto first = model.expected.begin();
+  bench.check(first != model.expected.end() && first->second.crossing == FIRST_BCN,
+              "first processed crossing is BCN 2");
+  bench.check(first->first == word8 + hop + 9 + FIRST_BCN * WORDS,
+              "phase 0 of BCN 2 at E + HOP + 9 + 18");
+  bench.check(bench.crossings_seen >= 38, "processed crossings compared");
+}
+
+// A lane absent at the lock arrives 2S cycles before the read point and joins at tap
+// 2S at the next BCN 0 crossing: masked at the lock on duplicated links, dead under
+// FORCE_LOCK in exchange mode
+void scenario_join_earliest(Bench& bench, bool exchange) {
+  constexpr int JOIN = 0;
+  Model& model = bench.model;
+  if (exchange) {
+    constexpr int HOP = 1;
+    std::vector<int> skews(LANES);
+    std::vector<int> spread(LANES, 0);
+    for (int lane = 0; lane < LANES; lane++) skews[lane] = SPAN_EXCHANGE - HX_DELAY - HOP;
+    skews[JOIN] = 0;
+    spread[JOIN] = -(HX_DELAY + HOP);
+    bench.tx.dead[JOIN] = true;
+    start_exchange(bench, HOP, skews, spread);
+    bench.run_until([&] { return model.events >= 1; }, 6000);
+    bench.check(model.locks == 0, "no lock while the lane is dead");
+    bench.run(20);
+    bench.force = true;
+  } else {
+    std::vector<int> skews(LANES, SPAN_DUPLICATED);
+    skews[JOIN] = 0;
+    bench.mask = lane_bit(JOIN);
+    start(bench, skews);
+  }
+  lock_and_run(bench, 4);
+  int span = exchange ? SPAN_EXCHANGE : SPAN_DUPLICATED;
+  bench.check(model.locks == 1 && model.last_lock_exchange == exchange, "locked in the mode");
+  bench.check(!model.aligned[JOIN], "lane absent at the lock");
+  bench.run_to_quiet_cycle();
+  bench.tx.dead[JOIN] = false;
+  bench.mask = 0;
+  bench.run(2L * 16 * WORDS);
+  bench.check(model.aligned[JOIN] && model.tap[JOIN] == 2 * span, "joined at tap 2S");
+  bench.check(model.relocks == 1, "one relock");
+  bench.check(model.read_point == model.last_lock_header + span, "read point unchanged");
+}
+
+// RX_EN and HOP written while locked leave the alignment alone, and RX_EN moves the
+// lane ID expectation of its direction at once
+void scenario_exchange_writes(Bench& bench) {
+  constexpr int HOP = 2;
+  constexpr int DIRECTION = 1;
+  std::vector<int> spread(LANES, 1);
+  start_exchange(bench, HOP, skew_pattern(5), spread);
+  lock_and_run(bench, 20);
+  Model& model = bench.model;
+  bench.check(model.locks == 1 && model.last_lock_exchange, "locked in exchange mode");
+  bench.run_to_quiet_cycle();
+  bench.hop = HOP + 6;
+  bench.rx_en = 0xFF & ~(1u << DIRECTION);
+  long from = bench.cycle;
+  bench.run(6L * WORDS);
+  uint64_t direction_lanes = 0;
+  for (int lane = 0; lane < LANES; lane++) {
+    if (lane_direction(lane) == DIRECTION) direction_lanes |= lane_bit(lane);
+  }
+  uint64_t errors = 0;
+  for (const auto& entry : model.expected) {
+    if (entry.first > from) errors |= entry.second.lane_error;
+  }
+  bench.check(errors == direction_lanes, "lane ID errors on that direction only");
+  bench.check(bench.top->lnk_cfg_exchange, "still in exchange mode");
+  bench.run_to_quiet_cycle();
+  bench.rx_en = 0xFF;
+  bench.run(3L * 16 * WORDS);
+  bench.check(model.aligned_map() == lane_bit(LANES) - 1, "the direction relocks");
+  bench.check(model.locks == 1, "no new lock");
+}
+
+// Random exchange traffic with faults, masks, slips, resyncs and HX_CTRL writes
+void scenario_exchange_random(Bench& bench) {
+  std::mt19937 rng(54321);
+  constexpr int HOP = 4;
+  std::vector<int> skews(LANES);
+  std::vector<int> spread(LANES);
+  for (int lane = 0; lane < LANES; lane++) {
+    skews[lane] = static_cast<int>(rng() % 5);
+    spread[lane] = static_cast<int>(rng() % 2);
+  }
+  bench.tx.fake_headers = true;
+  start_exchange(bench, HOP, skews, spread);
+  const Fault kinds[] = {FAULT_VALID,       FAULT_MARKER,    FAULT_LANE_ID,
+                         FAULT_BCN,         FAULT_BC0_MISSING, FAULT_BC0_WRONG,
+                         FAULT_CRC_PAYLOAD, FAULT_CRC_WORD8, FAULT_DEAD};
+  for (long crossing = 0; crossing < 4000; crossing++) {
+    for (int lane = 0; lane < LANES; lane++) {
+      if (rng() % 100 < 2) bench.tx.faults[{lane, crossing}] = kinds[rng() % 9];
+    }
+  }
+  for (int round = 0; round < 16; round++) {
+    bench.run(static_cast<long>(200 + rng() % 1500));
+    switch (rng() % 6) {
+      case 0:
+        if (bench.model.locked) {
+          bench.run_to_quiet_cycle();
+          bench.mask ^= lane_bit(static_cast<int>(rng() % LANES));
+        }
+        break;
+      case 1: {
+        int lane = static_cast<int>(rng() % LANES);
+        if (rng() % 2) {
+          bench.tx.slip_earlier(lane, 1);
+        } else {
+          bench.tx.add_skew(lane, 1);
+        }
+        break;
+      }
+      case 2:
+        if (bench.model.locked) bench.resync = true;
+        break;
+      case 3:
+        bench.hop = bench.hop == HOP ? HOP + 1 : HOP;
+        break;
+      case 4:
+        if (bench.model.locked) {
+          bench.run_to_quiet_cycle();
+          bench.rx_en ^= 1u << (rng() % 8);
+          if (bench.rx_en == 0) bench.rx_en = 0xFF;
+        }
+        break;
+      default:
+        break;
+    }
+  }
+  bench.run(3000);
+  bench.check(bench.crossings_seen > 500, "processed crossings compared");
+  bench.check(bench.model.locks > 1, "locks in exchange mode");
+  bench.check(bench.model.lost_lanes > 0 && bench.model.relocks > 0, "losses and relocks seen");
+}
+
 bool self_test_crc() {
   uint16_t crc = 0xFFFF;
   for (char c : std::string("123456789")) crc = crc16_bits(crc, static_cast<uint8_t>(c), 8);
@@ -1031,6 +1327,12 @@ int main(int argc, char** argv) {
       {"clear_edge_0", [](Bench& bench) { scenario_clear_edge(bench, 0); }},
       {"clear_edge_1", [](Bench& bench) { scenario_clear_edge(bench, 1); }},
       {"random", scenario_random},
+      {"exchange_lock_hop0", [](Bench& bench) { scenario_exchange_lock(bench, 0); }},
+      {"exchange_lock_hop31", [](Bench& bench) { scenario_exchange_lock(bench, 31); }},
+      {"join_earliest_duplicated", [](Bench& bench) { scenario_join_earliest(bench, false); }},
+      {"join_earliest_exchange", [](Bench& bench) { scenario_join_earliest(bench, true); }},
+      {"exchange_writes", scenario_exchange_writes},
+      {"exchange_random", scenario_exchange_random},
   };
 
   int passed = 0;
