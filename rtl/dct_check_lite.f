@@ -4,6 +4,7 @@ rtl/check/dct_cfg_swap_chk.sv
 rtl/check/dct_jet_chk.sv
 rtl/check/dct_lnk_align_chk.sv
 rtl/check/dct_lnk_chk.sv
+rtl/check/dct_lnk_hx_chk.sv
 rtl/check/dct_mem_chk.sv
 rtl/check/dct_mem_maint_chk.sv
 rtl/check/dct_mem_slice_chk.sv
@@ -14,6 +15,7 @@ rtl/check/dct_rs_dec_chk.sv
 rtl/check/dct_rs_update_bind.sv
 rtl/check/dct_rs_update_chk.sv
 rtl/check/dct_sram_sp_chk.sv
+rtl/check/dct_sram_tp_chk.sv
 rtl/check/dct_srt_chk.sv
 rtl/check/dct_sum_chk.sv
 rtl/check/dct_tau_chk.sv

@@ -26,6 +26,7 @@ rtl/dct_jet_strip_line.sv
 rtl/dct_jet_strip_row.sv
 rtl/dct_lnk.sv
 rtl/dct_lnk_align.sv
+rtl/dct_lnk_hx.sv
 rtl/dct_lnk_lane.sv
 rtl/dct_lnk_store.sv
 rtl/dct_lnk_timing.sv
@@ -44,6 +45,7 @@ rtl/dct_rst_sync.sv
 rtl/dct_seed_test.sv
 rtl/dct_slot_collect.sv
 rtl/dct_sram_sp.sv
+rtl/dct_sram_tp.sv
 rtl/dct_spy.sv
 rtl/dct_spy_ctrl.sv
 rtl/dct_spy_ring.sv
