@@ -5,9 +5,9 @@ rtl/check/dct_jet_chk.sv
 rtl/check/dct_lnk_align_chk.sv
 rtl/check/dct_lnk_chk.sv
 rtl/check/dct_lnk_cover.sv
+rtl/check/dct_lnk_hx_chk.sv
 rtl/check/dct_lnk_lane_chk.sv
 rtl/check/dct_lnk_lane_cover.sv
-rtl/check/dct_lnk_hx_chk.sv
 rtl/check/dct_mem_chk.sv
 rtl/check/dct_mem_maint_chk.sv
 rtl/check/dct_mem_slice_chk.sv
