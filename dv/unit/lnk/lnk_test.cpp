@@ -601,7 +601,11 @@ struct Bench {
 
   // Reset with the lanes running, then the bank clear
   void reset(int cycles = 4) {
+    // An edge of rst_n, so the asynchronous reset acts before the first clock
+    top->rst_n = 1;
+    top->eval();
     top->rst_n = 0;
+    top->eval();
     for (int i = 0; i < cycles; i++) {
       clear_done = false;
       drive(tx.tick());
