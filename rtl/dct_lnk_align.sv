@@ -241,6 +241,7 @@ module dct_lnk_align
   // Lock stage: a lane holds at most one hit, its first header, and takes tap
   // S - slot. The long window's last slot lies past offset 8 for the last short window.
   logic [TAP_W-1:0] span;
+  logic [WORD_INDEX_W-1:0] lock_word_base;
   logic [OFFSET_W-1:0] window_first;
 
   assign window_first = OFFSET_W'(decide_window_q);
@@ -290,8 +291,9 @@ module dct_lnk_align
   assign align_cfg_seeking = seeking;
   assign align_cfg_force_pending = force_pending_q;
   assign align_lane_lock = lock_now;
-  assign align_timing_lock_word = WORD_INDEX_W'(LOCK_CYCLE) - WORD_INDEX_W'(span)
-      - WORD_INDEX_W'(decide_window_q);
+  assign lock_word_base = exchange_q ? WORD_INDEX_W'(LOCK_CYCLE - SPAN_LONG)
+      : WORD_INDEX_W'(LOCK_CYCLE - SPAN_SHORT);
+  assign align_timing_lock_word = lock_word_base - WORD_INDEX_W'(decide_window_q);
   assign align_lnk_exchange = exchange_q;
   assign align_cfg_exchange = locked_q && exchange_q;
   assign align_hx_hop = hop_q;

@@ -115,7 +115,7 @@ module dct_lnk_align_chk
       collect_age_q <= collect_age_q + 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_align_bc0_s0[lane] && collect_offset_q[lane] == NO_HEADER) begin
-          collect_offset_q[lane] <= OFFSET_W'(collect_age_q);
+          collect_offset_q[lane] <= collect_age_q;
         end
       end
     end
@@ -166,6 +166,7 @@ module dct_lnk_align_chk
     int count;
     best_window = 0;
     best_count  = -1;
+    count       = 0;
     for (int window = 0; window <= OFFSETS - 1 - span; window++) begin
       count = 0;
       for (int lane = 0; lane < LANES; lane++) begin
