@@ -1,28 +1,61 @@
-# Lock of dct_lnk_align at two and three lanes, skews 0 to 4, free mask, resync,
-# FORCE_LOCK, bank clear and drain. The proof is unbounded (PDR). ABC ORs the assertions
-# into one output first, so pdr proves them together instead of time-slicing between
-# them, and CTG handling (-c) keeps its clauses short.
+# Lock of dct_lnk_align at two and three lanes in both alignment modes, skews 0 to S,
+# free mask, resync, FORCE_LOCK, bank clear and drain, and the relock at BCN 0 of
+# aligner, timing and lanes together, where a lane absent at the lock joins at
+# taps up to 2S. Every proof is unbounded. The lock proofs run PDR: ABC ORs the
+# assertions into one output first, so pdr proves them together instead of
+# time-slicing between them, and CTG handling (-c) keeps its clauses short. The
+# join proofs carry lemmas that make them 4-step inductive, so k-induction closes
+# them in seconds where PDR had not converged after 15 minutes. They cut the frame
+# verdict of every lane free, so any run of bad frames is covered and the lane
+# data paths drop out. join_reach uses an orbit of 4 crossings to keep the cover
+# traces short, and the proofs use ORBIT_LEN_MIN.
 [tasks]
 two_lanes
 three_lanes
 reach
+join_two_lanes
+join_three_lanes
+join_reach
 
 [options]
 two_lanes: mode prove
 three_lanes: mode prove
 reach: mode cover
 reach: depth 20
+join_two_lanes: mode prove
+join_two_lanes: depth 4
+join_three_lanes: mode prove
+join_three_lanes: depth 4
+join_reach: mode cover
+join_reach: depth 64
 
 [engines]
 two_lanes: abc orpos; pdr -c
 three_lanes: abc orpos; pdr -c
 reach: smtbmc yices
+join_two_lanes: smtbmc yices
+join_three_lanes: smtbmc yices
+join_reach: smtbmc yices
 
 [script]
 two_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=2
 three_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=3
 reach: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=3
-prep -top dct_lnk_align_fv
+join_two_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_lane.sv dct_lnk_align.sv dct_lnk_timing.sv dct_lnk_join_fv.sv --top dct_lnk_join_fv -G LANES=2
+join_three_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_lane.sv dct_lnk_align.sv dct_lnk_timing.sv dct_lnk_join_fv.sv --top dct_lnk_join_fv -G LANES=3
+join_reach: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_lane.sv dct_lnk_align.sv dct_lnk_timing.sv dct_lnk_join_fv.sv --top dct_lnk_join_fv -G LANES=2 -G ORBIT_CROSSINGS=4
+two_lanes: prep -top dct_lnk_align_fv
+three_lanes: prep -top dct_lnk_align_fv
+reach: prep -top dct_lnk_align_fv
+join_two_lanes: prep -top dct_lnk_join_fv
+join_three_lanes: prep -top dct_lnk_join_fv
+join_reach: prep -top dct_lnk_join_fv
+join_two_lanes: flatten
+join_three_lanes: flatten
+join_reach: flatten
+join_two_lanes: cutpoint w:*.u_lane.frame_bad_s1
+join_three_lanes: cutpoint w:*.u_lane.frame_bad_s1
+join_reach: cutpoint w:*.u_lane.frame_bad_s1
 techmap t:$shiftx
 setundef -anyseq
 
@@ -31,5 +64,8 @@ setundef -anyseq
 ../../../rtl/dct_rs_pkg.sv
 ../../../rtl/dct_pkg.sv
 ../../../rtl/dct_lnk_pkg.sv
+../../../rtl/dct_lnk_lane.sv
 ../../../rtl/dct_lnk_align.sv
+../../../rtl/dct_lnk_timing.sv
 dct_lnk_align_fv.sv
+dct_lnk_join_fv.sv

@@ -1,4 +1,4 @@
-// Formal harness of the lane aligner with a few lanes
+// Formal harness of the lane aligner with a few lanes, in both alignment modes
 module dct_lnk_align_fv
   import dct_pkg::*;
   import dct_lnk_pkg::*;
@@ -13,13 +13,16 @@ module dct_lnk_align_fv
     input logic                               cfg_lnk_force_lock,
     input logic                               timing_align_issue,
     input logic                               fv_orbit_start,
-    input logic [LANES-1:0][TAP_W-1:0]        fv_skew
+    input logic [LANES-1:0][TAP_W-1:0]        fv_skew,
+    input logic [HX_DIRS-1:0]                 cfg_lnk_hx_rx_en,
+    input logic [HX_HOP_W-1:0]                cfg_lnk_hx_hop
 );
 
   localparam int LOCK_CYCLE = 11;
   localparam int ORBIT_GAP = int'(ORBIT_LEN_MIN) * WORDS_PER_XING;
   localparam int GAP_W = $clog2(ORBIT_GAP + 1);
   localparam int AGE_W = $clog2(LOCK_CYCLE + 2);
+  localparam int SPAN_MAX = DESKEW_SPAN_EXCHANGE;
 
   logic [LANES-1:0]                   lane_align_bc0_s0;
   logic                               align_all_locked;
@@ -29,6 +32,9 @@ module dct_lnk_align_fv
   logic [LANES-1:0][       TAP_W-1:0] align_lane_lock_tap;
   logic [LANES-1:0]                   align_lane_lock_aligned;
   logic [WORD_INDEX_W-1:0]            align_timing_lock_word;
+  logic                               align_lnk_exchange;
+  logic                               align_cfg_exchange;
+  logic [HX_HOP_W-1:0]                align_hx_hop;
 
   dct_lnk_align #(
       .LANES(LANES)
@@ -41,41 +47,64 @@ module dct_lnk_align_fv
       .cfg_lnk_resync         (cfg_lnk_resync),
       .cfg_lnk_force_lock     (cfg_lnk_force_lock),
       .timing_align_issue     (timing_align_issue),
+      .cfg_lnk_hx_rx_en       (cfg_lnk_hx_rx_en),
+      .cfg_lnk_hx_hop         (cfg_lnk_hx_hop),
       .align_all_locked       (align_all_locked),
       .align_cfg_seeking      (align_cfg_seeking),
       .align_cfg_force_pending(align_cfg_force_pending),
       .align_lane_lock        (align_lane_lock),
       .align_lane_lock_tap    (align_lane_lock_tap),
       .align_lane_lock_aligned(align_lane_lock_aligned),
-      .align_timing_lock_word (align_timing_lock_word)
+      .align_timing_lock_word (align_timing_lock_word),
+      .align_lnk_exchange     (align_lnk_exchange),
+      .align_cfg_exchange     (align_cfg_exchange),
+      .align_hx_hop           (align_hx_hop)
   );
 
-  // Start in reset
+  // Start in reset. Lane words count from a cycle after the release at the earliest,
+  // as in dct_lnk, so the exchange setting has taken RX_EN by then.
   logic fv_started = 1'b0;
-  always_ff @(posedge clk) fv_started <= 1'b1;
-  always_comb if (!fv_started) assume (!rst_n);
+  logic fv_out_of_reset_q = 1'b0;
+  always_ff @(posedge clk) begin
+    fv_started <= 1'b1;
+    fv_out_of_reset_q <= rst_n;
+  end
+  always_comb begin
+    if (!fv_started) assume (!rst_n);
+    if (!fv_out_of_reset_q) assume (!mem_all_clear_done);
+  end
 
-  // Lane sources: each lane has a fixed skew of 0 to 4 and sends one BC0 header
+  // Lane sources: each lane has a fixed skew of 0 to S and sends one BC0 header
   // per orbit, and an orbit is at least ORBIT_LEN_MIN crossings. The lane gates
-  // the header of a masked lane, and the mask holds still.
+  // the header of a masked lane, and the mask holds still. RX_EN holds still too,
+  // so its mode (S = 4 with RX_EN zero, 5 otherwise) is the one of every lock,
+  // while HOP is free.
   logic [LANES-1:0][TAP_W-1:0] fv_skew_q;
   logic [LANES-1:0]            fv_mask_q;
-  logic [DESKEW_MAX:0]         fv_orbit_history;
-  logic [DESKEW_MAX:1]         fv_orbit_history_q;
+  logic [HX_DIRS-1:0]          fv_rx_en_q;
+  logic                        fv_exchange;
+  logic [TAP_W-1:0]            fv_span;
+  logic [SPAN_MAX:0]           fv_orbit_history;
+  logic [SPAN_MAX:1]           fv_orbit_history_q;
   logic [GAP_W-1:0]            fv_gap_q;
 
   always_ff @(posedge clk) begin
     fv_skew_q <= fv_skew;
     fv_mask_q <= cfg_lnk_lane_mask;
+    fv_rx_en_q <= cfg_lnk_hx_rx_en;
   end
+
+  assign fv_exchange = cfg_lnk_hx_rx_en != '0;
+  assign fv_span = fv_exchange ? TAP_W'(DESKEW_SPAN_EXCHANGE) : TAP_W'(DESKEW_SPAN_DUPLICATED);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      assume (fv_skew[lane] <= TAP_W'(DESKEW_MAX));
+      assume (fv_skew[lane] <= fv_span);
     end
     if (fv_started) begin
       assume (fv_skew == fv_skew_q);
       assume (cfg_lnk_lane_mask == fv_mask_q);
+      assume (cfg_lnk_hx_rx_en == fv_rx_en_q);
     end
     if (fv_orbit_start) assume (fv_gap_q == GAP_W'(ORBIT_GAP));
   end
@@ -85,7 +114,7 @@ module dct_lnk_align_fv
       fv_gap_q <= GAP_W'(ORBIT_GAP);
       fv_orbit_history_q <= '0;
     end else begin
-      fv_orbit_history_q <= fv_orbit_history[DESKEW_MAX-1:0];
+      fv_orbit_history_q <= fv_orbit_history[SPAN_MAX-1:0];
       if (fv_orbit_start) begin
         fv_gap_q <= GAP_W'(1);
       end else if (fv_gap_q != GAP_W'(ORBIT_GAP)) begin
@@ -99,7 +128,7 @@ module dct_lnk_align_fv
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_align_bc0_s0[lane] = 1'b0;
-      for (int skew = 0; skew <= DESKEW_MAX; skew++) begin
+      for (int skew = 0; skew <= SPAN_MAX; skew++) begin
         if (fv_skew[lane] == TAP_W'(skew) && fv_orbit_history[skew]) begin
           lane_align_bc0_s0[lane] = !cfg_lnk_lane_mask[lane];
         end
@@ -108,7 +137,7 @@ module dct_lnk_align_fv
   end
 
   // First header of an orbit, and the arrival offsets after it
-  logic [DESKEW_MAX-1:0]              fv_header_q;
+  logic [SPAN_MAX-1:0]                fv_header_q;
   logic                               fv_first_header;
   logic                               fv_pending_q;
   logic [AGE_W-1:0]                   fv_age_q;
@@ -117,7 +146,7 @@ module dct_lnk_align_fv
 
   always_ff @(posedge clk) begin
     if (!fv_started) fv_header_q <= '0;
-    else fv_header_q <= {fv_header_q[DESKEW_MAX-2:0], |lane_align_bc0_s0};
+    else fv_header_q <= {fv_header_q[SPAN_MAX-2:0], |lane_align_bc0_s0};
   end
 
   assign fv_first_header = |lane_align_bc0_s0 && !(|fv_header_q);
@@ -137,7 +166,7 @@ module dct_lnk_align_fv
       fv_pending_q <= !cfg_lnk_resync && (fv_age_q != AGE_W'(LOCK_CYCLE + 1));
       fv_age_q     <= fv_age_q + 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (lane_align_bc0_s0[lane] && !fv_arrived_q[lane] && fv_age_q <= AGE_W'(DESKEW_MAX)) begin
+        if (lane_align_bc0_s0[lane] && !fv_arrived_q[lane] && fv_age_q <= AGE_W'(SPAN_MAX)) begin
           fv_arrived_q[lane] <= 1'b1;
           fv_offset_q[lane]  <= TAP_W'(fv_age_q);
         end
@@ -145,28 +174,37 @@ module dct_lnk_align_fv
     end
   end
 
-  // Lock 11 cycles after the first header, with R = first header cycle + 4
+  // Lock 11 cycles after the first header in the mode of RX_EN, with R = first
+  // header cycle + S, and EXCHANGE with LOCKED in exchange mode
   always_comb begin
     if (rst_n && fv_pending_q && !cfg_lnk_resync && fv_age_q == AGE_W'(LOCK_CYCLE)) begin
       assert (align_lane_lock);
-      assert (align_timing_lock_word == WORD_INDEX_W'(LOCK_CYCLE - DESKEW_MAX));
+      assert (align_lnk_exchange == fv_exchange);
+      assert (align_timing_lock_word == WORD_INDEX_W'(LOCK_CYCLE) - WORD_INDEX_W'(fv_span));
       for (int lane = 0; lane < LANES; lane++) begin
         assert (align_lane_lock_aligned[lane] == !cfg_lnk_lane_mask[lane]);
         if (!cfg_lnk_lane_mask[lane]) begin
-          assert (align_lane_lock_tap[lane] == TAP_W'(DESKEW_MAX) - fv_offset_q[lane]);
+          assert (align_lane_lock_tap[lane] == fv_span - fv_offset_q[lane]);
         end
       end
     end
     if (rst_n && fv_pending_q && fv_age_q == AGE_W'(LOCK_CYCLE + 1)) begin
       assert (align_all_locked);
+      assert (align_cfg_exchange == fv_exchange);
+    end
+    if (rst_n && fv_started && !align_all_locked) begin
+      assert (!align_cfg_exchange);
     end
   end
 
   // A lock with every lane at a different skew is reachable
   always_comb begin
     if (rst_n && fv_pending_q && fv_age_q == AGE_W'(LOCK_CYCLE) && align_lane_lock) begin
-      cover (cfg_lnk_lane_mask == '0 && fv_skew[0] == '0 && fv_skew[LANES-1] == TAP_W'(DESKEW_MAX));
-      cover (cfg_lnk_lane_mask == '0 && fv_skew[0] == TAP_W'(2) && fv_skew[LANES-1] == TAP_W'(DESKEW_MAX));
+      cover (cfg_lnk_lane_mask == '0 && fv_skew[0] == '0 && fv_skew[LANES-1] == fv_span
+             && !fv_exchange);
+      cover (cfg_lnk_lane_mask == '0 && fv_skew[0] == '0 && fv_skew[LANES-1] == fv_span
+             && fv_exchange);
+      cover (cfg_lnk_lane_mask == '0 && fv_skew[0] == TAP_W'(2) && fv_skew[LANES-1] == fv_span);
     end
   end
 
