@@ -42,3 +42,17 @@ module fakeram7_2048x39 (
     output logic [38:0] rd_out
 );
 endmodule
+
+(* blackbox *)
+module fakeregfile_64x64 (
+    input  logic        wclk,
+    input  logic        rclk,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [ 5:0] raddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+endmodule

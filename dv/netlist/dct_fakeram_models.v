@@ -127,3 +127,43 @@ module fakeram7_2048x39 (
       .rd_out(rd_out)
   );
 endmodule
+
+// One write and one read port on a common clock, with a bit mask on the write.
+// A read of the row being written returns X, as its result is undefined.
+module fakeregfile_64x64 (
+    input             wclk,
+    input             rclk,
+    input             wen_in,
+    input             ren_in,
+    input      [ 5:0] waddr_in,
+    input      [ 5:0] raddr_in,
+    input      [63:0] wdata_in,
+    input      [63:0] wmask_in,
+    output reg [63:0] rdata_out
+);
+
+  reg [63:0] mem[0:63];
+  integer row;
+
+  always @(posedge wclk) begin
+    if (wen_in === 1'bx || (wen_in && ^waddr_in === 1'bx)) begin
+      for (row = 0; row < 64; row = row + 1) begin
+        mem[row] <= {64{1'bx}};
+      end
+    end else if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // The macro drives X after a cycle without a read
+  always @(posedge rclk) begin
+    if (ren_in === 1'bx || (ren_in && ^raddr_in === 1'bx)) begin
+      rdata_out <= {64{1'bx}};
+    end else if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= {64{1'bx}};
+    end
+  end
+
+endmodule

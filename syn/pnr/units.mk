@@ -5,6 +5,7 @@
 # laid out on their own lines and kept here as black boxes
 PNR_UNITS := \
   dct_lnk_timing:dct_lnk_timing:- \
+  dct_lnk_hx:dct_lnk_hx:CORE=8 \
   dct_cal_layer:dct_cal_layer:- \
   dct_lnk_align:dct_lnk_align:LANES=16 \
   dct_lnk_lane0:dct_lnk_lane:LANE_ID=0 \

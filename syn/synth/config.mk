@@ -25,8 +25,8 @@ export ADDER_MAP_FILE =
 # script, which still maps against the clock period (abc -D).
 export ABC_AREA = 1
 
-# Table and spy memories
-DCT_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128 fakeram7_2048x39
+# Table and spy memories, and the two-port RAM of the exchange core-lane delay
+DCT_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128 fakeram7_2048x39 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(DCT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(DCT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
