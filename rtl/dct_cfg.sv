@@ -14,8 +14,8 @@ module dct_cfg
     parameter  bit EGM_EN = 1'b1,
     parameter  bit SPY_EN = 1'b0,
     parameter  bit TAU_EN = 1'b1,
-    localparam int GRID   = CORE + 2 * HALO,
-    localparam int LANES  = GRID * GRID / 16
+    localparam int GRID   = grid_edge(CORE),
+    localparam int LANES  = lane_count(CORE)
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +38,7 @@ module dct_cfg
     input logic [ORBIT_W-1:0] lnk_cfg_issue_orbit,
     input logic lnk_cfg_locked,
     input logic lnk_cfg_seeking,
+    input logic lnk_cfg_exchange,
     input logic lnk_cfg_force_pending,
     input logic [LANES-1:0] lnk_cfg_aligned,
     output logic [LANES-1:0] cfg_lnk_lane_mask,
@@ -45,6 +46,9 @@ module dct_cfg
     output logic [ORBIT_W-1:0] cfg_lnk_orbit_preset,
     output logic cfg_lnk_resync,
     output logic cfg_lnk_force_lock,
+    output logic [HX_DIRS-1:0] cfg_lnk_hx_tx_en,
+    output logic [HX_DIRS-1:0] cfg_lnk_hx_rx_en,
+    output logic [HX_HOP_W-1:0] cfg_lnk_hx_hop,
 
     // Datapath configuration
     output dct_params_t [BANKS-1:0] cfg_all_params,
@@ -93,6 +97,15 @@ module dct_cfg
   localparam int CLEAR_ONE_ROW_BIT = 16;
   localparam int CLEAR_WHOLE_BANK_BIT = 17;
 
+  // HX_CTRL, in register bit order from bit 0
+  typedef struct packed {
+    logic [HX_HOP_W-1:0] hop;
+    logic [HX_DIRS-1:0]  rx_en;
+    logic [HX_DIRS-1:0]  tx_en;
+  } hx_ctrl_t;
+
+  localparam hx_ctrl_t HX_CTRL_RESET = '{hop: '0, rx_en: '0, tx_en: '1};
+
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_TABLE,
@@ -105,6 +118,7 @@ module dct_cfg
     TARGET_NONE,
     TARGET_RO,
     TARGET_LINK_CTRL,
+    TARGET_HX_CTRL,
     TARGET_LANE_MASK_LO,
     TARGET_LANE_MASK_HI,
     TARGET_ORBIT_LEN,
@@ -133,6 +147,7 @@ module dct_cfg
   dct_params_t [BANKS-1:0] params_q;
   logic resync_q;
   logic force_lock_q;
+  hx_ctrl_t hx_ctrl_q;
 
   // Swap state
   logic active_bank;
@@ -242,6 +257,7 @@ module dct_cfg
           REG_BCN, REG_ORBIT, REG_CFG_STATUS, REG_WALK_CRC:
           target = TARGET_RO;
           REG_LINK_CTRL: target = TARGET_LINK_CTRL;
+          REG_HX_CTRL: target = TARGET_HX_CTRL;
           REG_LANE_MASK_LO: target = TARGET_LANE_MASK_LO;
           REG_LANE_MASK_HI: target = TARGET_LANE_MASK_HI;
           REG_ORBIT_LEN: target = TARGET_ORBIT_LEN;
@@ -316,8 +332,9 @@ module dct_cfg
       end
       REG_LINK_CTRL: read_value[LINK_FORCE_LOCK_BIT] = lnk_cfg_force_pending;
       REG_LINK_STATUS: begin
-        read_value[LINK_STATUS_LOCKED]  = lnk_cfg_locked;
-        read_value[LINK_STATUS_SEEKING] = lnk_cfg_seeking;
+        read_value[LINK_STATUS_LOCKED]   = lnk_cfg_locked;
+        read_value[LINK_STATUS_SEEKING]  = lnk_cfg_seeking;
+        read_value[LINK_STATUS_EXCHANGE] = lnk_cfg_exchange;
       end
       REG_LANE_MASK_LO: read_value = lane_mask_q[APB_DATA_W-1:0];
       REG_LANE_MASK_HI: read_value = lane_mask_q[LANE_MASK_W-1:APB_DATA_W];
@@ -325,6 +342,7 @@ module dct_cfg
       REG_LANE_ALIGNED_HI: read_value = APB_DATA_W'(LANE_MASK_W'(lnk_cfg_aligned) >> APB_DATA_W);
       REG_ORBIT_LEN: read_value[BCN_W-1:0] = orbit_len_q;
       REG_ORBIT_PRESET: read_value[ORBIT_W-1:0] = orbit_preset_q;
+      REG_HX_CTRL: read_value = APB_DATA_W'(hx_ctrl_q);
       REG_BCN: read_value[BCN_W-1:0] = lnk_all_timing.bcn;
       REG_ORBIT: read_value[ORBIT_W-1:0] = lnk_all_timing.orbit;
       REG_CFG_STATUS: begin
@@ -355,6 +373,7 @@ module dct_cfg
       TARGET_LANE_MASK_HI: current_value = lane_mask_q[LANE_MASK_W-1:APB_DATA_W];
       TARGET_ORBIT_LEN: current_value = APB_DATA_W'(orbit_len_q);
       TARGET_ORBIT_PRESET: current_value = APB_DATA_W'(orbit_preset_q);
+      TARGET_HX_CTRL: current_value = APB_DATA_W'(hx_ctrl_q);
       TARGET_COMMIT_CRC: current_value = commit_crc_q;
       TARGET_COMMIT_ORBIT: current_value = APB_DATA_W'(commit_orbit_q);
       TARGET_PARAM: current_value = param_read(params_q[target_bank], param_index);
@@ -579,6 +598,7 @@ module dct_cfg
       orbit_preset_q <= '0;
       commit_crc_q <= '0;
       commit_orbit_q <= '0;
+      hx_ctrl_q <= HX_CTRL_RESET;
     end else if (access && pwrite && !write_error) begin
       unique case (target)
         TARGET_LANE_MASK_LO: begin
@@ -591,6 +611,7 @@ module dct_cfg
         TARGET_ORBIT_PRESET: orbit_preset_q <= merged_value[ORBIT_W-1:0];
         TARGET_COMMIT_CRC: commit_crc_q <= merged_value;
         TARGET_COMMIT_ORBIT: commit_orbit_q <= merged_value[ORBIT_W-1:0];
+        TARGET_HX_CTRL: hx_ctrl_q <= merged_value[$bits(hx_ctrl_t)-1:0];
         default: begin
         end
       endcase
@@ -679,6 +700,9 @@ module dct_cfg
   assign cfg_lnk_orbit_preset = orbit_preset_q;
   assign cfg_lnk_resync = resync_q;
   assign cfg_lnk_force_lock = force_lock_q;
+  assign cfg_lnk_hx_tx_en = hx_ctrl_q.tx_en;
+  assign cfg_lnk_hx_rx_en = hx_ctrl_q.rx_en;
+  assign cfg_lnk_hx_hop = hx_ctrl_q.hop;
 
   // Events
   always_comb begin

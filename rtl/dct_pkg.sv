@@ -379,6 +379,7 @@ package dct_pkg;
   localparam int PARAM_INDEX_W = $clog2(PARAM_WORDS);
   localparam int LINK_STATUS_LOCKED = 0;
   localparam int LINK_STATUS_SEEKING = 1;
+  localparam int LINK_STATUS_EXCHANGE = 2;
   localparam int CFG_STATUS_ACTIVE = 0;
   localparam int CFG_STATUS_BUSY = 1;
   localparam int CFG_STATUS_ARMED = 2;
@@ -443,7 +444,7 @@ package dct_pkg;
     PLAY_RESULT_NO_BCN = 3'd3,
     PLAY_RESULT_RESYNC = 3'd4
   } dct_play_result_e;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h0DC7_0001;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h0DC7_0002;
 
   // Register windows served outside dct_cfg: MON at 0x0200-0x03FF, SPY at 0x0400-0x05FF
   localparam int UNIT_WINDOW_ADDR_W = 9;

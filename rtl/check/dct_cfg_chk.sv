@@ -15,6 +15,8 @@ module dct_cfg_chk
     input logic pslverr,
     input logic access,
     input logic [APB_DATA_W-1:0] write_bits,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_STRB_W-1:0] pstrb,
     input dct_timing_t lnk_all_timing,
     input dct_tbl_req_t cfg_mem_req,
     input dct_tbl_rsp_t mem_cfg_rsp,
@@ -23,6 +25,10 @@ module dct_cfg_chk
     input logic cfg_cal_bank,
     input logic mem_all_clear_done,
     input logic lnk_cfg_locked,
+    input logic lnk_cfg_exchange,
+    input logic [HX_DIRS-1:0] cfg_lnk_hx_tx_en,
+    input logic [HX_DIRS-1:0] cfg_lnk_hx_rx_en,
+    input logic [HX_HOP_W-1:0] cfg_lnk_hx_hop,
     input logic pwrite,
     input logic table_request,
     input logic param_written,
@@ -137,6 +143,51 @@ module dct_cfg_chk
       lnk_cfg_locked
   )));
 
+  a_link_status_exchange_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (access && !pwrite && (paddr == REG_LINK_STATUS)) |=>
+      (prdata[LINK_STATUS_EXCHANGE] == $past(
+      lnk_cfg_exchange
+  )));
+
+  // HX_CTRL: TX_EN in bits 7:0, RX_EN in 15:8 and HOP in 20:16. A write updates
+  // its strobed bytes from the cycle after its access cycle, nothing else changes
+  // the register, and a read returns the value of its access cycle.
+  localparam int HX_CTRL_W = 2 * HX_DIRS + HX_HOP_W;
+
+  logic hx_ctrl_write;
+  logic hx_ctrl_read;
+  logic [HX_CTRL_W-1:0] hx_ctrl;
+  logic [HX_CTRL_W-1:0] hx_ctrl_written;
+
+  assign hx_ctrl_write = access && pwrite && (paddr == REG_HX_CTRL);
+  assign hx_ctrl_read = access && !pwrite && (paddr == REG_HX_CTRL);
+  assign hx_ctrl = {cfg_lnk_hx_hop, cfg_lnk_hx_rx_en, cfg_lnk_hx_tx_en};
+
+  always_comb begin
+    hx_ctrl_written = hx_ctrl;
+    for (int bit_index = 0; bit_index < HX_CTRL_W; bit_index++) begin
+      if (pstrb[bit_index/8]) begin
+        hx_ctrl_written[bit_index] = pwdata[bit_index];
+      end
+    end
+  end
+
+  a_hx_ctrl_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hx_ctrl_write |=> (pready && !pslverr && (hx_ctrl == $past(
+      hx_ctrl_written
+  ))));
+
+  a_hx_ctrl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !hx_ctrl_write |=> $stable(hx_ctrl));
+
+  a_hx_ctrl_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hx_ctrl_read |=> (pready && !pslverr && (prdata == APB_DATA_W'($past(
+      hx_ctrl
+  )))));
+
   a_resync_keeps_lock_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       (resync_write && lnk_cfg_locked) |=> lnk_cfg_locked);
@@ -184,6 +235,8 @@ bind dct_cfg dct_cfg_chk #(
     .pslverr(pslverr),
     .access(access),
     .write_bits(write_bits),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
     .lnk_all_timing(lnk_all_timing),
     .cfg_mem_req(cfg_mem_req),
     .mem_cfg_rsp(mem_cfg_rsp),
@@ -192,6 +245,10 @@ bind dct_cfg dct_cfg_chk #(
     .cfg_cal_bank(cfg_cal_bank),
     .mem_all_clear_done(mem_all_clear_done),
     .lnk_cfg_locked(lnk_cfg_locked),
+    .lnk_cfg_exchange(lnk_cfg_exchange),
+    .cfg_lnk_hx_tx_en(cfg_lnk_hx_tx_en),
+    .cfg_lnk_hx_rx_en(cfg_lnk_hx_rx_en),
+    .cfg_lnk_hx_hop(cfg_lnk_hx_hop),
     .pwrite(pwrite),
     .table_request(table_request),
     .param_written(param_written),

@@ -16,6 +16,13 @@ namespace {
 constexpr uint64_t PHASES = 9;
 constexpr uint32_t ORBIT_LEN = 20;
 
+// HX_CTRL: TX_EN in bits 7:0 (reset all ones), RX_EN in 15:8, HOP in 20:16, and
+// LINK_STATUS.EXCHANGE in bit 2
+constexpr uint16_t REG_HX_CTRL = 0x0038;
+constexpr uint32_t HX_CTRL_RESET = 0x000000FFu;
+constexpr uint32_t HX_CTRL_MASK = 0x001FFFFFu;
+constexpr uint32_t LINK_STATUS_EXCHANGE = 1u << 2;
+
 struct Response {
   bool slverr = false;
   uint32_t rdata = 0;
@@ -36,13 +43,13 @@ class Bench {
   bool locked(uint64_t t) const { return rises ? t >= edge : t < edge; }
 
   // one transfer with access cycle a
-  Response apb(uint64_t access, uint16_t addr, bool write, uint32_t data = 0) {
+  Response apb(uint64_t access, uint16_t addr, bool write, uint32_t data = 0, uint8_t strb = 0xF) {
     if (cycle_ + 1 > access) check(false, "transfer asked for a past access cycle");
     while (cycle_ + 1 < access) step();
     top_->paddr = addr;
     top_->pwrite = write;
     top_->pwdata = data;
-    top_->pstrb = write ? 0xF : 0;
+    top_->pstrb = write ? strb : 0;
     top_->psel = 1;
     top_->penable = 0;
     step();
@@ -81,6 +88,8 @@ class Bench {
   int assertion_errors() const { return context_->errorCount() - errors_at_start_; }
   uint64_t cycle() const { return cycle_; }
   const std::vector<bool>& resync_seen() const { return resync_seen_; }
+  const std::vector<uint32_t>& hx_ctrl_seen() const { return hx_ctrl_seen_; }
+  void set_exchange(bool exchange) { top_->lnk_cfg_exchange = exchange; }
 
   bool rises = false;
   uint64_t edge = ~uint64_t{0};
@@ -102,6 +111,7 @@ class Bench {
     top_->lnk_cfg_locked = 0;
     top_->lnk_cfg_seeking = 0;
     top_->lnk_cfg_force_pending = 0;
+    top_->lnk_cfg_exchange = 0;
     top_->lnk_cfg_aligned = 0;
     top_->lnk_all_timing = uint64_t{8} << 36;
     top_->mem_cfg_rsp = 0;
@@ -150,6 +160,8 @@ class Bench {
 
   void clock() {
     resync_seen_.push_back(top_->cfg_lnk_resync);
+    hx_ctrl_seen_.push_back(top_->cfg_lnk_hx_tx_en | (uint32_t{top_->cfg_lnk_hx_rx_en} << 8) |
+                            (uint32_t{top_->cfg_lnk_hx_hop} << 16));
     top_->clk = 1;
     top_->eval();
     running_ = next_running_;
@@ -175,6 +187,7 @@ class Bench {
   uint32_t next_bcn_ = 0;
   uint32_t next_orbit_ = 0;
   std::vector<bool> resync_seen_;
+  std::vector<uint32_t> hx_ctrl_seen_;
 };
 
 std::string offset_name(int d) { return d < 0 ? "t-" + std::to_string(-d) : "t+" + std::to_string(d); }
@@ -263,6 +276,44 @@ std::vector<std::pair<std::string, Round>> rounds() {
       bench.check(seen[t] == (t == kAccess + 1), "cfg_lnk_resync " + std::to_string(seen[t]) + " in cycle a" +
                                                      (t < kAccess ? "-" : "+") +
                                                      std::to_string(t < kAccess ? kAccess - t : t - kAccess));
+  });
+  // HX_CTRL: reset value, strobed bytes only, the link outputs from a + 1, and
+  // LINK_STATUS.EXCHANGE
+  list.emplace_back("hx_ctrl", [](Bench& bench) {
+    Response read = bench.apb(20, REG_HX_CTRL, false);
+    bench.check(!read.slverr && read.rdata == HX_CTRL_RESET, "HX_CTRL after reset reads 0x" + std::to_string(read.rdata));
+    struct Write {
+      uint32_t data;
+      uint8_t strb;
+    };
+    uint32_t value = HX_CTRL_RESET;
+    uint64_t access = 40;
+    for (Write write : {Write{0xFFFFFFFFu, 0x4}, Write{0x12345678u, 0xF}, Write{0x00000000u, 0x1},
+                        Write{0xA5A5A5A5u, 0x2}, Write{0xFFFFFFFFu, 0x8}, Write{0x00E0FF00u, 0x6}}) {
+      uint32_t before = value;
+      for (int byte = 0; byte < 4; ++byte) {
+        uint32_t mask = 0xFFu << (8 * byte);
+        if (write.strb >> byte & 1) value = (value & ~mask) | (write.data & mask);
+      }
+      value &= HX_CTRL_MASK;
+      Response response = bench.apb(access, REG_HX_CTRL, true, write.data, write.strb);
+      bench.check(!response.slverr, "HX_CTRL write refused");
+      Response back = bench.apb(access + 3, REG_HX_CTRL, false);
+      bench.check(back.rdata == value, "HX_CTRL reads 0x" + std::to_string(back.rdata) + ", expected 0x" +
+                                           std::to_string(value));
+      const auto& seen = bench.hx_ctrl_seen();
+      bench.check(seen[access] == before && seen[access + 1] == value,
+                  "link outputs 0x" + std::to_string(seen[access]) + " in a and 0x" + std::to_string(seen[access + 1]) +
+                      " in a + 1, expected 0x" + std::to_string(before) + " and 0x" + std::to_string(value));
+      access += 10;
+    }
+    for (bool exchange : {true, false}) {
+      bench.set_exchange(exchange);
+      Response status = bench.apb(access, DCT_REG_LINK_STATUS, false);
+      bench.check(((status.rdata & LINK_STATUS_EXCHANGE) != 0) == exchange,
+                  "LINK_STATUS.EXCHANGE with lnk_cfg_exchange " + std::to_string(exchange));
+      access += 10;
+    }
   });
   return list;
 }
