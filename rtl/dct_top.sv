@@ -13,12 +13,13 @@ module dct_top
   import dct_mem_pkg::dct_mem_mon_t;
   import dct_mem_pkg::JET_POSITIONS;
 #(
-    parameter  int CORE   = 16,
-    parameter  bit EGM_EN = 1'b1,
-    parameter  bit SPY_EN = 1'b1,
-    parameter  bit TAU_EN = 1'b1,
-    localparam int GRID   = CORE + 2 * HALO,
-    localparam int LANES  = GRID * GRID / 16
+    parameter  int CORE     = 16,
+    parameter  bit EGM_EN   = 1'b1,
+    parameter  bit SPY_EN   = 1'b1,
+    parameter  bit TAU_EN   = 1'b1,
+    localparam int GRID     = grid_edge(CORE),
+    localparam int LANES    = lane_count(CORE),
+    localparam int HX_LANES = hx_lanes(CORE)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,10 @@ module dct_top
     // Global trigger lanes
     output logic [OUT_LANES-1:0] out_valid,
     output logic [OUT_LANES-1:0][LANE_WORD_W-1:0] out_data,
+
+    // Halo exchange lanes to the neighbours
+    output logic [HX_LANES-1:0] hx_valid,
+    output logic [HX_LANES-1:0][LANE_WORD_W-1:0] hx_data,
 
     // APB4
     input logic [APB_ADDR_W-1:0] paddr,
@@ -46,7 +51,7 @@ module dct_top
     output logic irq
 );
 
-  localparam int TPC = GRID * GRID / 8;
+  localparam int TPC = towers_per_cycle(CORE);
   localparam int POS = GRID * GRID / 32;
   localparam int EG_SLOTS = CORE * CORE / 4;
   localparam int TAU_SLOTS = CORE * CORE / 4;
@@ -64,6 +69,7 @@ module dct_top
   logic [ORBIT_W-1:0] lnk_cfg_issue_orbit;
   logic lnk_cfg_locked;
   logic lnk_cfg_seeking;
+  logic lnk_cfg_exchange;
   logic lnk_cfg_force_pending;
   logic [LANES-1:0] lnk_cfg_aligned;
   logic [LANES-1:0] lnk_mon_lane_error;
@@ -131,6 +137,9 @@ module dct_top
   logic [ORBIT_W-1:0] cfg_lnk_orbit_preset;
   logic cfg_lnk_resync;
   logic cfg_lnk_force_lock;
+  logic [HX_DIRS-1:0] cfg_lnk_hx_tx_en;
+  logic [HX_DIRS-1:0] cfg_lnk_hx_rx_en;
+  logic [HX_HOP_W-1:0] cfg_lnk_hx_hop;
   dct_cfg_event_t cfg_all_event;
 
   // Unit register windows
@@ -158,6 +167,11 @@ module dct_top
       .cfg_lnk_orbit_preset(cfg_lnk_orbit_preset),
       .cfg_lnk_resync(cfg_lnk_resync),
       .cfg_lnk_force_lock(cfg_lnk_force_lock),
+      .cfg_lnk_hx_tx_en(cfg_lnk_hx_tx_en),
+      .cfg_lnk_hx_rx_en(cfg_lnk_hx_rx_en),
+      .cfg_lnk_hx_hop(cfg_lnk_hx_hop),
+      .hx_valid(hx_valid),
+      .hx_data(hx_data),
       .lnk_all_timing(lnk_all_timing),
       .lnk_cal_towers(lnk_cal_towers),
       .lnk_cal_bad(lnk_cal_bad),
@@ -167,6 +181,7 @@ module dct_top
       .lnk_cfg_issue_orbit(lnk_cfg_issue_orbit),
       .lnk_cfg_locked(lnk_cfg_locked),
       .lnk_cfg_seeking(lnk_cfg_seeking),
+      .lnk_cfg_exchange(lnk_cfg_exchange),
       .lnk_cfg_force_pending(lnk_cfg_force_pending),
       .lnk_cfg_aligned(lnk_cfg_aligned),
       .lnk_mon_lane_error(lnk_mon_lane_error),
@@ -371,6 +386,7 @@ module dct_top
       .lnk_cfg_issue_orbit(lnk_cfg_issue_orbit),
       .lnk_cfg_locked(lnk_cfg_locked),
       .lnk_cfg_seeking(lnk_cfg_seeking),
+      .lnk_cfg_exchange(lnk_cfg_exchange),
       .lnk_cfg_force_pending(lnk_cfg_force_pending),
       .lnk_cfg_aligned(lnk_cfg_aligned),
       .cfg_lnk_lane_mask(cfg_lnk_lane_mask),
@@ -378,6 +394,9 @@ module dct_top
       .cfg_lnk_orbit_preset(cfg_lnk_orbit_preset),
       .cfg_lnk_resync(cfg_lnk_resync),
       .cfg_lnk_force_lock(cfg_lnk_force_lock),
+      .cfg_lnk_hx_tx_en(cfg_lnk_hx_tx_en),
+      .cfg_lnk_hx_rx_en(cfg_lnk_hx_rx_en),
+      .cfg_lnk_hx_hop(cfg_lnk_hx_hop),
       .cfg_all_params(cfg_all_params),
       .cfg_cal_bank(cfg_cal_bank),
       .cfg_out_configured(cfg_out_configured),
