@@ -239,23 +239,21 @@ module dct_lnk_align
   assign lock_now = decide_valid_q && decide_lock_q && !cfg_lnk_resync;
 
   // Lock stage: a lane holds at most one hit, its first header, and takes tap
-  // S - slot. The long window's last slot lies past offset 8 for the last short window.
+  // S - slot. The shift leaves zeros past offset 8, where the long window of the
+  // last short one would end.
   logic [TAP_W-1:0] span;
   logic [WORD_INDEX_W-1:0] lock_word_base;
-  logic [OFFSET_W-1:0] window_first;
-
-  assign window_first = OFFSET_W'(decide_window_q);
 
   assign span = exchange_q ? TAP_W'(SPAN_LONG) : TAP_W'(SPAN_SHORT);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lock_tap
-    logic [OFFSETS:0] lane_hits;
+    logic [OFFSETS-1:0] window_start_hits;
     logic [WINDOW_LONG-1:0] window_hits;
     logic [TAP_W-1:0] header_tap;
 
-    assign lane_hits = {1'b0, event_hits_q[lane]};
-    assign window_hits[WINDOW_SHORT-1:0] = lane_hits[window_first+:WINDOW_SHORT];
-    assign window_hits[WINDOW_SHORT] = exchange_q && lane_hits[window_first+OFFSET_W'(WINDOW_SHORT)];
+    assign window_start_hits = event_hits_q[lane] >> decide_window_q;
+    assign window_hits[WINDOW_SHORT-1:0] = window_start_hits[WINDOW_SHORT-1:0];
+    assign window_hits[WINDOW_SHORT] = exchange_q && window_start_hits[WINDOW_SHORT];
 
     always_comb begin
       header_tap = '0;
