@@ -1,5 +1,4 @@
-# Lock of dct_lnk_align at two and three lanes in both alignment modes (one task per
-# mode at three lanes, which PDR closes faster than one task for both), skews 0 to S,
+# Lock of dct_lnk_align at two and three lanes in both alignment modes, skews 0 to S,
 # free mask, resync, FORCE_LOCK, bank clear and drain, and the relock at BCN 0 of
 # aligner, timing and lanes together, where a lane absent at the lock joins at
 # taps up to 2S. Every proof is unbounded. The lock proofs run PDR: ABC ORs the
@@ -12,8 +11,7 @@
 # traces short, and the proofs use ORBIT_LEN_MIN.
 [tasks]
 two_lanes
-three_lanes_duplicated
-three_lanes_exchange
+three_lanes
 reach
 join_two_lanes
 join_three_lanes
@@ -21,8 +19,7 @@ join_reach
 
 [options]
 two_lanes: mode prove
-three_lanes_duplicated: mode prove
-three_lanes_exchange: mode prove
+three_lanes: mode prove
 reach: mode cover
 reach: depth 20
 join_two_lanes: mode prove
@@ -34,8 +31,7 @@ join_reach: depth 64
 
 [engines]
 two_lanes: abc orpos; pdr -c
-three_lanes_duplicated: abc orpos; pdr -c
-three_lanes_exchange: abc orpos; pdr -c
+three_lanes: abc orpos; pdr -c
 reach: smtbmc yices
 join_two_lanes: smtbmc yices
 join_three_lanes: smtbmc yices
@@ -43,15 +39,13 @@ join_reach: smtbmc yices
 
 [script]
 two_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=2
-three_lanes_duplicated: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=3 -G MODE=0
-three_lanes_exchange: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=3 -G MODE=1
+three_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=3
 reach: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_align.sv dct_lnk_align_fv.sv --top dct_lnk_align_fv -G LANES=3
 join_two_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_lane.sv dct_lnk_align.sv dct_lnk_timing.sv dct_lnk_join_fv.sv --top dct_lnk_join_fv -G LANES=2
 join_three_lanes: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_lane.sv dct_lnk_align.sv dct_lnk_timing.sv dct_lnk_join_fv.sv --top dct_lnk_join_fv -G LANES=3
 join_reach: read_slang dct_crc_pkg.sv dct_rs_pkg.sv dct_pkg.sv dct_lnk_pkg.sv dct_lnk_lane.sv dct_lnk_align.sv dct_lnk_timing.sv dct_lnk_join_fv.sv --top dct_lnk_join_fv -G LANES=2 -G ORBIT_CROSSINGS=4
 two_lanes: prep -top dct_lnk_align_fv
-three_lanes_duplicated: prep -top dct_lnk_align_fv
-three_lanes_exchange: prep -top dct_lnk_align_fv
+three_lanes: prep -top dct_lnk_align_fv
 reach: prep -top dct_lnk_align_fv
 join_two_lanes: prep -top dct_lnk_join_fv
 join_three_lanes: prep -top dct_lnk_join_fv

@@ -3,9 +3,7 @@ module dct_lnk_align_fv
   import dct_pkg::*;
   import dct_lnk_pkg::*;
 #(
-    parameter int LANES = 3,
-    // Mode of the proof: 0 duplicated, 1 exchange, 2 either
-    parameter int MODE = 2
+    parameter int LANES = 3
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -108,7 +106,6 @@ module dct_lnk_align_fv
       assume (cfg_lnk_lane_mask == fv_mask_q);
       assume (cfg_lnk_hx_rx_en == fv_rx_en_q);
     end
-    if (MODE != 2) assume (fv_exchange == (MODE == 1));
     if (fv_orbit_start) assume (fv_gap_q == GAP_W'(ORBIT_GAP));
   end
 
