@@ -294,6 +294,9 @@ module dct_lnk_align
   assign align_timing_lock_word = lock_word_base - WORD_INDEX_W'(decide_window_q);
   assign align_lnk_exchange = exchange_q;
   assign align_cfg_exchange = locked_q && exchange_q;
-  assign align_hx_hop = hop_q;
+
+  // The delay RAM is read a cycle ahead of the word's use, so it takes the hop that
+  // the setting holds in the next cycle
+  assign align_hx_hop = setting_follow ? cfg_lnk_hx_hop : hop_q;
 
 endmodule

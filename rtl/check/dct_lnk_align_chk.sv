@@ -42,6 +42,16 @@ module dct_lnk_align_chk
   logic [HX_HOP_W-1:0] previous_hop_q;
   logic setting_q;
   logic setting_held;
+  logic [HX_HOP_W-1:0] setting_hop_q;
+
+  // align_hx_hop leads the setting by a cycle, for the read of the delay RAM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setting_hop_q <= '0;
+    end else begin
+      setting_hop_q <= align_hx_hop;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,13 +85,13 @@ module dct_lnk_align_chk
   assert property (@(posedge clk) disable iff (!rst_n) setting_q && setting_held |-> $stable(
       align_lnk_exchange
   ) && $stable(
-      align_hx_hop
+      setting_hop_q
   ));
 
   a_setting_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       setting_q && !setting_held |->
-      align_lnk_exchange == previous_exchange_q && align_hx_hop == previous_hop_q);
+      align_lnk_exchange == previous_exchange_q && setting_hop_q == previous_hop_q);
 
   a_exchange_status :
   assert property (@(posedge clk) disable iff (!rst_n)
