@@ -83,16 +83,18 @@ module dct_lnk_hx
   logic unused_lanes;
   assign unused_lanes = ^{lane_valid, lane_data};
 
-  // Input register of the forwarded lanes. The repeater registers load in
-  // every cycle, so they have no enable.
+  // Input register of the forwarded lanes. The repeater loads in every cycle.
   hx_word_t [CORE_LANES-1:0] forward_word_s1;
+  logic                      repeater_load;
+
+  assign repeater_load = 1'b1;
 
   for (genvar index = 0; index < CORE_LANES; index++) begin : g_input
     if (core_forwarded(index)) begin : g_forwarded
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           forward_word_s1[index] <= '0;
-        end else begin
+        end else if (repeater_load) begin
           forward_word_s1[index] <= port_word_s0[index];
         end
       end
@@ -111,7 +113,7 @@ module dct_lnk_hx
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_word_s2 <= '0;
-      end else begin
+      end else if (repeater_load) begin
         out_word_s2 <= cfg_hx_tx_en[DIRECTION] ? forward_word_s1[SOURCE] : '0;
       end
     end
