@@ -22,6 +22,43 @@ constexpr int kRowDataBits = 222;
 // The lock is decided in H + 11, and LOCKED reads 1 from H + 12
 constexpr uint64_t kLockedAfterDecision = 1;
 
+// Halo exchange
+constexpr int kMaxHxLanes = 20;
+constexpr int kHxDirections = 8;
+constexpr int kHxDelay = 2;
+constexpr int kSpanDuplicated = 4;
+constexpr int kSpanExchange = 5;
+constexpr uint32_t kIdValue = 0x0DC70002u;
+constexpr uint16_t kRegHxCtrl = 0x0038u;
+constexpr uint32_t kHxCtrlReset = 0x000000FFu;
+constexpr uint32_t kHxCtrlMask = 0x001FFFFFu;
+constexpr uint32_t kLinkStatusExchange = 1u << 2;
+// directions, bit d of TX_EN and RX_EN, named by the side where the neighbour sits
+enum HxDirection {
+  kEtaPlus = 0,
+  kEtaMinus,
+  kPhiPlus,
+  kPhiMinus,
+  kEtaPlusPhiPlus,
+  kEtaMinusPhiPlus,
+  kEtaPlusPhiMinus,
+  kEtaMinusPhiMinus,
+  kNoDirection = -1,
+};
+inline int hx_lanes(int core) { return 4 * (core / 4) + 4; }
+// core lane forwarded on exchange output j, and the direction of that output
+int hx_source_lane(int core, int output);
+int hx_output_dir(int core, int output);
+// side from which a lane is received, kNoDirection for a core lane
+int hx_lane_dir(int core, int lane);
+// lane ID a halo lane carries when its direction receives through the exchange
+int hx_source_id(int core, int lane);
+
+struct HxOutputs {
+  uint32_t valid = 0;  // bit j is hx_valid[j]
+  std::array<uint64_t, kMaxHxLanes> data{};
+};
+
 // 256-bit SRAM row or 222-bit data row, bit i sits in word i / 64
 using Row = std::array<uint64_t, 4>;
 
@@ -238,6 +275,20 @@ class DctModel {
   int phase0_offset() const { return phase0_offset_; }
   void set_phase_slack(int cycles) { phase_slack_ = cycles; }
 
+  // Exchange outputs of the cycle just stepped
+  const HxOutputs& hx_outputs() const { return hx_outputs_; }
+  int hx_lane_count() const { return hx_lanes(core_); }
+  // Alignment mode and hop of the last lock, and the core-lane delay K they give
+  bool lock_exchange() const { return lock_exchange_; }
+  int lock_span() const { return lock_span_; }
+  int lock_hop() const { return lock_hop_; }
+  int lock_core_delay() const { return lock_exchange_ ? kHxDelay + lock_hop_ : 0; }
+  // the exchange setting X of the cycle just stepped
+  bool setting_exchange() const { return setting_exchange_; }
+  int setting_hop() const { return setting_hop_; }
+  bool core_lane(int lane) const { return hx_lane_dir(core_, lane) == kNoDirection; }
+  uint32_t expected_lane_id(int lane) const;
+
   // Observation
   uint64_t now() const { return now_; }
   bool locked() const { return locked_; }
@@ -363,6 +414,10 @@ class DctModel {
   void crossing_check(Crossing crossing);
   void relock_lanes(uint64_t r_cycle);
   uint64_t lane_word(int lane, uint64_t cycle, bool& valid) const;
+  const LaneInputs* deskew_inputs(uint64_t cycle) const;
+  void hx_forward();
+  void follow_setting();
+  void push_deskew();
   uint64_t unmasked_lanes() const;
   uint64_t all_lanes() const;
   void do_resync();
@@ -480,8 +535,22 @@ class DctModel {
   uint64_t release_cycle_ = 0;
   uint64_t lanes_from_ = 0;  // first cycle whose lane words are used
 
-  // lane inputs, newest first
+  // lane words at the deskew inputs, newest first, the newest of cycle deskew_front_
   std::deque<LaneInputs> history_;
+  uint64_t deskew_front_ = 0;
+  // lane words at the ports, newest first
+  std::deque<LaneInputs> port_history_;
+
+  // halo exchange: HX_CTRL, the setting X, the mode of the last lock and the outputs
+  uint32_t hx_tx_en_ = 0xFF;
+  uint32_t hx_rx_en_ = 0;
+  uint32_t hx_hop_ = 0;
+  bool setting_exchange_ = false;
+  int setting_hop_ = 0;
+  bool lock_exchange_ = false;
+  int lock_span_ = kSpanDuplicated;
+  int lock_hop_ = 0;
+  HxOutputs hx_outputs_{};
 
   // link state
   std::array<Lane, kMaxLanes> lanes_{};

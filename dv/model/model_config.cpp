@@ -668,7 +668,7 @@ ApbResult DctModel::apb_read_registers(uint16_t addr) {
 
   switch (addr) {
     case DCT_REG_ID:
-      return read_response(DCT_ID_VALUE);
+      return read_response(kIdValue);
     case DCT_REG_CAPS:
       return read_response(static_cast<uint32_t>(egm_en_) | (static_cast<uint32_t>(spy_en_) << 1) |
                            (static_cast<uint32_t>(tau_en_) << 2) | (static_cast<uint32_t>(lanes_count_) << 8) |
@@ -688,6 +688,8 @@ ApbResult DctModel::apb_read_registers(uint16_t addr) {
       return read_response(orbit_len_);
     case DCT_REG_ORBIT_PRESET:
       return read_response(orbit_preset_);
+    case kRegHxCtrl:
+      return read_response(hx_tx_en_ | (hx_rx_en_ << 8) | (hx_hop_ << 16));
     case DCT_REG_CFG_CTRL:
       return read_response(0);
     case DCT_REG_CFG_STATUS: {
@@ -762,6 +764,14 @@ ApbResult DctModel::apb_write_registers(uint16_t addr, uint32_t data, uint8_t st
     case DCT_REG_ORBIT_PRESET:
       orbit_preset_ = merge(orbit_preset_, data, strb) & 0xFFFFFFu;
       return ok;
+
+    case kRegHxCtrl: {
+      uint32_t control = merge(hx_tx_en_ | (hx_rx_en_ << 8) | (hx_hop_ << 16), data, strb) & kHxCtrlMask;
+      hx_tx_en_ = control & 0xFFu;
+      hx_rx_en_ = (control >> 8) & 0xFFu;
+      hx_hop_ = (control >> 16) & 0x1Fu;
+      return ok;
+    }
 
     case DCT_REG_COMMIT_CRC:
     case DCT_REG_COMMIT_ORBIT: {

@@ -11,7 +11,9 @@ namespace dct {
 
 namespace {
 
-constexpr int kHistory = 16;
+// deskew inputs back to tap 10 and a whole frame, and port words back to K = 33
+constexpr int kHistory = 32;
+constexpr int kPortHistory = 40;
 constexpr int kLatency = 72;
 constexpr int kBadRunUnlock = 3;
 constexpr int kFirstBcn = 2;
@@ -42,6 +44,17 @@ void DctModel::reset() {
   release_cycle_ = 0;
   lanes_from_ = 0;
   history_.clear();
+  deskew_front_ = 0;
+  port_history_.clear();
+  hx_tx_en_ = kHxCtrlReset & 0xFFu;
+  hx_rx_en_ = 0;
+  hx_hop_ = 0;
+  setting_exchange_ = false;
+  setting_hop_ = 0;
+  lock_exchange_ = false;
+  lock_span_ = kSpanDuplicated;
+  lock_hop_ = 0;
+  hx_outputs_ = HxOutputs{};
   tau_windows_.clear();
 
   lanes_.fill(Lane{});
@@ -140,20 +153,24 @@ uint64_t DctModel::lane_aligned() const {
   return aligned;
 }
 
+// Word of a lane at its deskew input
 uint64_t DctModel::lane_word(int lane, uint64_t cycle, bool& valid) const {
-  uint64_t age = now_ - cycle;
-  if (cycle > now_ || age >= history_.size()) {
+  const LaneInputs* inputs = deskew_inputs(cycle);
+  if (!inputs) {
     valid = false;
     return 0;
   }
-  const LaneInputs& inputs = history_[age];
-  valid = (inputs.valid >> lane) & 1u;
-  return inputs.data[lane];
+  valid = (inputs->valid >> lane) & 1u;
+  return inputs->data[lane];
 }
 
+// The deskew inputs of a cycle need the setting X of that cycle, which a lock
+// collection opened in the cycle before holds, so the aligner looks at the
+// words of the cycle before first when unlocked. Locked, X is held.
 void DctModel::cycle(const LaneInputs& inputs) {
-  history_.push_front(inputs);
-  while (history_.size() > kHistory) history_.pop_back();
+  port_history_.push_front(inputs);
+  while (port_history_.size() > kPortHistory) port_history_.pop_back();
+  hx_forward();
 
   // clear done in cycle D, so the phase counter leaves phase 8 in D + 1
   if (released_ && !clear_done_ && now_ >= release_cycle_ + static_cast<uint64_t>(clear_cycles()) + 1) {
@@ -164,6 +181,7 @@ void DctModel::cycle(const LaneInputs& inputs) {
   if (clear_done_) {
     // link, from the first lane cycle after the clear
     if (locked_) {
+      push_deskew();
       // L_n is the ORBIT_LEN of cycle R_n - 3, which cycle() sees in R_n - 2
       if (now_ + 2 == lock_r_ + 9 * next_crossing_) next_orbit_len_ = orbit_len_;
       if (now_ == lock_r_ + 9 * next_crossing_) crossing_start(next_crossing_++);
@@ -171,8 +189,10 @@ void DctModel::cycle(const LaneInputs& inputs) {
         crossing_check(arriving_.front());
         arriving_.pop_front();
       }
-    } else if (now_ > lanes_from_) {
-      seek_lock(now_ - 1);
+    } else {
+      if (now_ > lanes_from_) seek_lock(now_ - 1);
+      follow_setting();
+      push_deskew();
     }
 
     // phase counter
@@ -180,7 +200,11 @@ void DctModel::cycle(const LaneInputs& inputs) {
     walk_apply();
     if (phase_ == 0) phase0_tick();
     walk_cycle();
+  } else {
+    follow_setting();
+    push_deskew();
   }
+  while (history_.size() > kHistory) history_.pop_back();
   if (spy_en_) spy_cycle();
 
   // retire crossings whose output has been presented
@@ -207,11 +231,12 @@ void DctModel::cycle(const LaneInputs& inputs) {
 // the value pending in H + 10.
 void DctModel::seek_lock(uint64_t cycle) {
   if (event_pending_ && cycle == collect_start_ + 9) decide_lock();
-  if (locked_ || history_.size() < 2) return;
+  const LaneInputs* seen = deskew_inputs(cycle);
+  if (locked_ || !seen) return;
   if (cycle < drain_until_ || cycle < seek_from_) return;
 
   uint64_t unmasked = unmasked_lanes();
-  const LaneInputs& inputs = history_[1];
+  const LaneInputs& inputs = *seen;
   if (!collecting_) {
     bool any = false;
     for (int l = 0; l < lanes_count_; ++l) {
@@ -244,13 +269,14 @@ void DctModel::decide_lock() {
   std::array<int, kMaxLanes> first{};
   for (int l = 0; l < lanes_count_; ++l) first[l] = collect_offsets_[l].empty() ? -1 : collect_offsets_[l].front();
 
-  // window holding the most lanes, lowest start on a tie
+  // window of S + 1 offsets holding the most lanes, lowest start on a tie
+  int span = setting_exchange_ ? kSpanExchange : kSpanDuplicated;
   int best_window = 0;
   int best_count = -1;
-  for (int w = 0; w <= 4; ++w) {
+  for (int w = 0; w <= 8 - span; ++w) {
     int count = 0;
     for (int l = 0; l < lanes_count_; ++l) {
-      if (first[l] >= w && first[l] <= w + 4) ++count;
+      if (first[l] >= w && first[l] <= w + span) ++count;
     }
     if (count > best_count) {
       best_count = count;
@@ -260,7 +286,7 @@ void DctModel::decide_lock() {
 
   bool every_lane = true;
   for (int l = 0; l < lanes_count_; ++l) {
-    if (first[l] < best_window || first[l] > best_window + 4) first[l] = -1;
+    if (first[l] < best_window || first[l] > best_window + span) first[l] = -1;
     if (((unmasked >> l) & 1u) && first[l] < 0) every_lane = false;
   }
 
@@ -268,8 +294,11 @@ void DctModel::decide_lock() {
   force_used_ = force_lock_;
   force_lock_ = false;
 
-  // lock on this BC0 crossing
-  lock_r_ = collect_start_ + best_window + 4;
+  // lock on this BC0 crossing, with the mode and hop of X
+  lock_exchange_ = setting_exchange_;
+  lock_span_ = span;
+  lock_hop_ = setting_hop_;
+  lock_r_ = collect_start_ + best_window + span;
   for (int l = 0; l < lanes_count_; ++l) {
     Lane& lane = lanes_[l];
     lane = Lane{};
@@ -331,7 +360,7 @@ void DctModel::relock_lanes(uint64_t r_cycle) {
       uint64_t word = lane_word(l, r_cycle - tap, valid);
       return is_bc0_header(valid, word);
     };
-    for (int tap = 0; tap <= 4 && chosen < 0; ++tap) {
+    for (int tap = 0; tap <= 2 * lock_span_ && chosen < 0; ++tap) {
       if (header_at(tap)) chosen = tap;
     }
     if (lanes_[l].aligned && header_at(lanes_[l].tap)) chosen = lanes_[l].tap;
@@ -376,7 +405,7 @@ void DctModel::crossing_check(Crossing crossing) {
       }
       uint64_t header = words[0];
       if ((header >> 56) != 0xBC) failed |= 1u << kMonLaneMarker;
-      if (((header >> 32) & 0xFF) != static_cast<uint64_t>(l)) failed |= 1u << kMonLaneId;
+      if (((header >> 32) & 0xFF) != expected_lane_id(l)) failed |= 1u << kMonLaneId;
       if (((header >> 40) & 0xFFF) != crossing.bcn) failed |= 1u << kMonLaneBcn;
       if (((header >> 55) & 1u) != static_cast<uint64_t>(crossing.bcn == 0)) failed |= 1u << kMonLaneBc0;
       if ((words[8] & 0xFFFF) != codec::crc16_words(words.data(), 8)) failed |= 1u << kMonLaneCrc;
@@ -510,7 +539,9 @@ ApbResult DctModel::link_read(uint16_t addr) const {
     case DCT_REG_LINK_STATUS: {
       bool locked = shown_locked(t);
       bool seeking = !locked && clear_done_ && t >= lanes_from_ && t >= drain_until_;
-      result.rdata = static_cast<uint32_t>(locked) | (static_cast<uint32_t>(seeking) << 1);
+      bool exchange = locked && lock_exchange_;
+      result.rdata = static_cast<uint32_t>(locked) | (static_cast<uint32_t>(seeking) << 1) |
+                     (exchange ? kLinkStatusExchange : 0u);
       break;
     }
     case DCT_REG_LANE_ALIGNED_LO:

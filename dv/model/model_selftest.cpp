@@ -631,7 +631,7 @@ void test_top(int core) {
     for (int i = 0; i < count; ++i) model.cycle(stimulus.at(cycle++));
   };
   step(80);
-  check(model.apb_read(DCT_REG_ID).rdata == DCT_ID_VALUE, tag + "ID");
+  check(model.apb_read(DCT_REG_ID).rdata == 0x0DC70002u, tag + "ID");
   check(!model.apb_write(DCT_REG_ORBIT_LEN, orbit_len, 0xF).slverr, tag + "ORBIT_LEN 16 accepted");
   check(model.apb_write(DCT_REG_ORBIT_LEN, 15, 0xF).slverr, tag + "ORBIT_LEN 15 refused");
   check(model.apb_write(DCT_REG_ORBIT_PRESET, 0x100, 0xF).slverr == false, tag + "ORBIT_PRESET");
@@ -787,12 +787,16 @@ struct Bench {
   uint64_t start = 100;
   std::array<int, kMaxLanes> skew{};
   uint64_t dead_lanes = 0;
+  // lane ID sent on each lane, the lane itself unless set
+  std::array<int, kMaxLanes> lane_id{};
   // a payload word that looks like a BC0 header, on one lane in one cycle
   int fake_lane = -1;
   uint64_t fake_cycle = 0;
   std::deque<ExpectedFrame> seen;
 
-  explicit Bench(int core) : model(core, true) {}
+  explicit Bench(int core) : model(core, true) {
+    for (int l = 0; l < kMaxLanes; ++l) lane_id[l] = l;
+  }
 
   uint32_t tower(uint64_t x, int lane, int t) const {
     uint64_t h = (x * 0x9E3779B97F4A7C15ull) ^ (uint64_t(lane) << 20) ^ uint64_t(t);
@@ -812,7 +816,8 @@ struct Bench {
       uint32_t towers[16];
       for (int t = 0; t < 16; ++t) towers[t] = tower(x, l, t);
       in.valid |= uint64_t{1} << l;
-      in.data[l] = lane_frame(l, static_cast<uint32_t>(x % orbit_len), towers)[offset % 9];
+      auto words = lane_frame(lane_id[l], static_cast<uint32_t>(x % orbit_len), towers);
+      in.data[l] = words[offset % 9];
     }
     if (fake_lane >= 0 && cycle == fake_cycle) {
       in.valid |= uint64_t{1} << fake_lane;
@@ -1246,6 +1251,106 @@ void test_lock_first_header() {
         "first header: the next BC0 crossing locks with every lane");
 }
 
+// Geometry of the exchange outputs and source IDs, from the examples of the specification
+void test_exchange_geometry() {
+  const int eta_plus16[] = {10, 16, 22, 28}, eta_minus16[] = {7, 13, 19, 25};
+  const int phi_plus16[] = {25, 26, 27, 28}, phi_minus16[] = {7, 8, 9, 10};
+  const int diagonal16[] = {28, 25, 10, 7};
+  bool lanes16 = hx_lanes(16) == 20;
+  for (int p = 0; p < 4; ++p) {
+    lanes16 = lanes16 && hx_source_lane(16, p) == eta_plus16[p] && hx_source_lane(16, 4 + p) == eta_minus16[p] &&
+              hx_source_lane(16, 8 + p) == phi_plus16[p] && hx_source_lane(16, 12 + p) == phi_minus16[p] &&
+              hx_source_lane(16, 16 + p) == diagonal16[p];
+    lanes16 = lanes16 && hx_output_dir(16, 4 * p) == p && hx_output_dir(16, 16 + p) == 4 + p;
+  }
+  check(lanes16, "exchange: CORE 16 output sources and directions");
+  const int sources8[] = {6, 10, 5, 9, 9, 10, 5, 6, 10, 9, 6, 5};
+  bool lanes8 = hx_lanes(8) == 12;
+  for (int j = 0; j < 12; ++j) lanes8 = lanes8 && hx_source_lane(8, j) == sources8[j];
+  check(lanes8, "exchange: CORE 8 output sources");
+  check(hx_source_id(16, 6) == 10 && hx_source_id(16, 0) == 28 && hx_source_id(16, 1) == 25,
+        "exchange: CORE 16 source IDs of lanes 6, 0 and 1");
+  check(hx_lane_dir(16, 6) == kEtaMinus && hx_lane_dir(16, 0) == kEtaMinusPhiMinus && hx_lane_dir(16, 1) == kPhiMinus &&
+            hx_lane_dir(16, 35) == kEtaPlusPhiPlus && hx_lane_dir(16, 7) == kNoDirection,
+        "exchange: CORE 16 lane directions");
+  // every halo lane receives from the output of the opposite direction at the same position
+  for (int core : {8, 16}) {
+    DctModel model(core, true);
+    bool pairs = true;
+    int halo = 0;
+    for (int l = 0; l < model.lanes(); ++l) {
+      if (model.core_lane(l)) continue;
+      ++halo;
+      int source = hx_source_id(core, l);
+      pairs = pairs && model.core_lane(source);
+    }
+    check(pairs && halo == hx_lanes(core), "exchange: CORE " + std::to_string(core) + " halo lanes and sources");
+  }
+}
+
+// Forwarding after the release, TX_EN, HX_CTRL strobes and reset values
+void test_exchange_forwarding() {
+  Bench bench(8);
+  bench.start = 0;
+  bench.model.release_reset();
+  bool zero = true, forwarded = true;
+  for (int t = 0; t < 60; ++t) {
+    LaneInputs now = bench.inputs();
+    bench.model.cycle(now);
+    ++bench.cycle;
+    const HxOutputs& out = bench.model.hx_outputs();
+    if (t < 4) {
+      zero = zero && out.valid == 0;
+      continue;
+    }
+    uint64_t saved = bench.cycle;
+    bench.cycle = static_cast<uint64_t>(t - 2);
+    LaneInputs source = bench.inputs();
+    bench.cycle = saved;
+    for (int j = 0; j < 12; ++j) {
+      int lane = hx_source_lane(8, j);
+      forwarded = forwarded && ((out.valid >> j) & 1u) == ((source.valid >> lane) & 1u) && out.data[j] == source.data[lane];
+    }
+  }
+  check(zero, "exchange: outputs low up to cycle 3 after the release");
+  check(forwarded, "exchange: outputs carry the port word of t - 2 from cycle 4");
+  check(bench.read(kRegHxCtrl).rdata == 0xFF, "exchange: HX_CTRL reset value");
+  bench.model.apb_write(kRegHxCtrl, 0xFFFFFFFEu, 0x5);
+  check(bench.read(kRegHxCtrl).rdata == 0x001F00FEu, "exchange: HX_CTRL strobes and field widths");
+  bench.run(3);
+  check((bench.model.hx_outputs().valid & 0x3u) == 0 && bench.model.hx_outputs().valid != 0,
+        "exchange: eta+ outputs low with TX_EN bit 0 clear");
+  check(bench.read(DCT_REG_ID).rdata == 0x0DC70002u, "exchange: ID version 2");
+}
+
+// Exchange-mode lock: core lanes delayed by K, halo lanes as a neighbour sends them
+void test_exchange_lock(int hop, bool late_hop) {
+  std::string tag = "exchange lock, HOP " + std::to_string(hop) + ": ";
+  Bench bench(8);
+  bench.start = 200;
+  for (int l = 0; l < bench.model.lanes(); ++l) {
+    if (bench.model.core_lane(l)) continue;
+    bench.lane_id[l] = hx_source_id(8, l);
+    bench.skew[l] = kHxDelay + hop + (late_hop && l % 2 ? 1 : 0);
+  }
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  bench.write(kRegHxCtrl, 0xFF | (0xFFu << 8) | (static_cast<uint32_t>(hop) << 16));
+  bench.run(400);
+  check(bench.model.locked() && bench.model.lock_exchange(), tag + "locked in exchange mode");
+  check(bench.model.lane_aligned() == 0xFFFF, tag + "every lane aligned");
+  check((bench.read(DCT_REG_LINK_STATUS).rdata & kLinkStatusExchange) != 0, tag + "LINK_STATUS.EXCHANGE");
+  // the earliest deskew input at offset 0 gives R = H + 5, H a core lane's header at the port plus K
+  uint64_t r = bench.model.lock_read_point();
+  check((r - (bench.start + kHxDelay + hop + 5)) % (9 * bench.orbit_len) == 0, tag + "read point H + 5");
+  bool frames = !bench.seen.empty();
+  for (const ExpectedFrame& frame : bench.seen) {
+    uint64_t word8 = bench.start + 8;
+    frames = frames && (frame.cycle - word8 - hop - 79) % 9 == 0 && (frame.options.front().lane1[1] & 0xFFFF) == 0;
+  }
+  check(frames, tag + "frames at E + HOP + 79 with no lane bad");
+}
+
 void test_lock() {
   // a late lane shuts the event out until it is masked or FORCE_LOCK is set
   Bench bench(8);
@@ -1532,6 +1637,10 @@ int main(int argc, char** argv) {
   test_walk_example(16, true);
   test_meetings();
   test_lock();
+  test_exchange_geometry();
+  test_exchange_forwarding();
+  test_exchange_lock(0, false);
+  test_exchange_lock(23, true);
   test_lock_rise(false, false);
   test_lock_rise(true, false);
   test_lock_rise(false, true);
