@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
+#include <type_traits>
+#include <utility>
 
 #include "Vdct_top.h"
 #include "dct_sram_dpi.h"
@@ -25,6 +27,25 @@ constexpr size_t kDrivenHistory = 9 * 256;
 constexpr size_t kSeenHistory = 256;
 
 bool spy_window(uint16_t addr) { return addr >= DCT_REG_SPY_CTRL && addr < DCT_REG_SPY_CTRL + 0x200u; }
+
+// A design without the exchange ports still builds, and every test on it fails
+template <typename Top, typename = void>
+struct HasExchange : std::false_type {};
+template <typename Top>
+struct HasExchange<Top, std::void_t<decltype(std::declval<Top&>().hx_valid)>> : std::true_type {};
+
+template <typename Top>
+bool sample_exchange(Top& top, int outputs, dct::HxOutputs& seen) {
+  seen = dct::HxOutputs{};
+  if constexpr (HasExchange<Top>::value) {
+    seen.valid = static_cast<uint32_t>(top.hx_valid);
+    for (int j = 0; j < outputs; ++j)
+      seen.data[j] = (uint64_t(top.hx_data[2 * j + 1]) << 32) | top.hx_data[2 * j];
+    return true;
+  } else {
+    return false;
+  }
+}
 
 }  // namespace
 
@@ -195,6 +216,7 @@ void Bench::step() {
     apb_state_ = ApbState::kDone;
   }
   sample_outputs();
+  check_exchange();
   check_irq();
   if (trace_) write_trace();
 
@@ -373,7 +395,7 @@ ApbSeen Bench::apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data,
 }
 
 uint64_t Bench::crossing_phase0(uint64_t crossing) const {
-  return lanes_.base() + 9 * crossing + earliest_skew_ + 12 + kPhase0AfterWord8;
+  return lanes_.base() + 9 * crossing + earliest_skew_ + 8 + lock_span_ + kPhase0AfterWord8;
 }
 
 void Bench::expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what) {
@@ -399,7 +421,7 @@ void Bench::check_phase0() {
   phase0_checked_ = true;
 
   // R of the lock from the lanes, against the one the model decided
-  uint64_t lanes_read_point = lanes_.base() + static_cast<uint64_t>(earliest_skew_) + 4;
+  uint64_t lanes_read_point = lanes_.base() + static_cast<uint64_t>(earliest_skew_ + lock_span_);
   uint64_t model_read_point = model_.lock_read_point() + model_base_;
   if (model_read_point < lanes_read_point || (model_read_point - lanes_read_point) % 9 != 0)
     error("lock read point of the model in cycle " + std::to_string(model_read_point) +
@@ -408,7 +430,7 @@ void Bench::check_phase0() {
   int shown_from = -1;
   for (int distance = 0; distance <= 8; ++distance) {
     uint64_t crossing = current_crossing() + 2;
-    uint64_t a_cycle = lanes_.base() + 9 * crossing + static_cast<uint64_t>(earliest_skew_) + 8 + 4;
+    uint64_t a_cycle = lanes_.base() + 9 * crossing + static_cast<uint64_t>(earliest_skew_ + 8 + lock_span_);
     ApbSeen seen = apb_at(a_cycle + static_cast<uint64_t>(distance), DCT_REG_BCN, false);
     if (options_.verbose)
       note("BCN read with access A_n + " + std::to_string(distance) + ": " + std::to_string(seen.rdata) +
@@ -434,10 +456,14 @@ void Bench::track_lock() {
     // the lane crossing of H + 8, the last cycle of the lock collection
     uint64_t last = model_.lock_cycle() - 3;
     uint64_t crossing = last > lanes_.base() ? (last - lanes_.base()) / 9 : 0;
+    // in exchange mode a core lane reaches its deskew input K cycles after the port
+    int delay = model_.lock_core_delay();
     for (int l = 0; l < lanes_.lanes(); ++l) {
-      if ((aligned >> l) & 1u) earliest = std::min(earliest, lanes_.skew_at(l, crossing));
+      int skew = lanes_.skew_at(l, crossing) + (model_.core_lane(l) ? delay : 0);
+      if ((aligned >> l) & 1u) earliest = std::min(earliest, skew);
     }
     earliest_skew_ = earliest == 99 ? 0 : earliest;
+    lock_span_ = model_.lock_span();
   }
   was_locked_ = locked;
 }
@@ -499,6 +525,34 @@ void Bench::watch_repairs() {
     model_.repair_seen(sram, row);
   }
   watched_clean_.swap(clean_now);
+}
+
+// Exchange outputs, every cycle
+
+bool Bench::has_hx_ports() const { return HasExchange<Vdct_top>::value; }
+
+void Bench::check_exchange() {
+  int outputs = model_.hx_lane_count();
+  if (!sample_exchange(*top_, outputs, hx_seen_)) return;
+  // the flops hold their random initial values before the first edge
+  if (cycle_ == 0) return;
+  ++hx_compared_;
+  const dct::HxOutputs& expected = model_.hx_outputs();
+  hx_valid_compared_ += static_cast<uint64_t>(__builtin_popcount(expected.valid));
+  uint32_t all = (1u << outputs) - 1;
+  if ((hx_seen_.valid & ~all) != 0) error("hx_valid bits past the exchange outputs set");
+  bool same = true;
+  for (int j = 0; j < outputs; ++j) {
+    bool valid = (hx_seen_.valid >> j) & 1u;
+    bool want = (expected.valid >> j) & 1u;
+    if (valid == want && hx_seen_.data[j] == expected.data[j]) continue;
+    same = false;
+    char text[200];
+    std::snprintf(text, sizeof text, "exchange output %d in model cycle %" PRIu64 ": expected valid %d data %s, seen valid %d data %s",
+                  j, cycle_ - model_base_, want, hex(expected.data[j]).c_str(), valid, hex(hx_seen_.data[j]).c_str());
+    error(text);
+  }
+  if (!same) ++hx_mismatched_;
 }
 
 // Output monitor
@@ -626,10 +680,11 @@ void Bench::check_frame() {
     uint32_t bcn = (seen.lane0[0] >> 40) & 0xFFF;
     std::fprintf(dump_, "frame %u\n", bcn);
     int64_t crossing = -1;
-    if (lanes_.running() && collect_start_ >= lanes_.base() + earliest_skew_ + 84) {
-      int64_t estimate = static_cast<int64_t>((collect_start_ - lanes_.base() - earliest_skew_ - 84 + 4) / 9);
+    uint64_t offset = static_cast<uint64_t>(earliest_skew_ + 80 + lock_span_);
+    if (lanes_.running() && collect_start_ >= lanes_.base() + offset) {
+      int64_t estimate = static_cast<int64_t>((collect_start_ - lanes_.base() - offset + 4) / 9);
       for (int64_t k = std::max<int64_t>(0, estimate - 3); k <= estimate + 3; ++k) {
-        if (lanes_.base() + 9 * uint64_t(k) + earliest_skew_ + 84 == collect_start_) crossing = k;
+        if (lanes_.base() + 9 * uint64_t(k) + offset == collect_start_) crossing = k;
       }
     }
     const LaneDriver::Grid* grid = crossing >= 0 ? lanes_.grid_of(static_cast<uint64_t>(crossing)) : nullptr;
@@ -663,7 +718,7 @@ void Bench::check_frame() {
 void Bench::latency_check(uint64_t start, uint64_t header) {
   if (!lanes_.running()) return;
   uint32_t bcn = (header >> 40) & 0xFFF;
-  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + 4;
+  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + lock_span_;
   if (start < reference + kLatency) {
     error("output frame before its input could have arrived");
     return;
@@ -798,10 +853,14 @@ int Bench::sram_bit(int sram, int row, int bit) { return dct_sram_peek_bit(sram,
 
 int Bench::finish() {
   std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
+  std::printf("exchange cycles compared %" PRIu64 " (%" PRIu64 " words with valid high), mismatched %" PRIu64 "\n",
+              hx_compared_, hx_valid_compared_, hx_mismatched_);
   if (latency_frames_)
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);
   if (compared_ == 0) error("no output frame was compared");
+  if (!has_hx_ports()) error("dct_top has no exchange outputs, so none was compared");
+  else if (hx_valid_compared_ == 0) error("no exchange output word with valid high was compared");
   if (!model_.spy_problem().empty()) error("model: " + model_.spy_problem());
   if (!model_.model_problem().empty()) error("model: " + model_.model_problem());
   if (!model_.frames().empty()) {

@@ -124,6 +124,12 @@ class Bench {
   void note(const std::string& message);
   int errors() const { return errors_; }
   uint64_t frames_compared() const { return compared_; }
+  // exchange output words compared with the model, all and those with valid high
+  uint64_t hx_compared() const { return hx_compared_; }
+  uint64_t hx_valid_compared() const { return hx_valid_compared_; }
+  // exchange outputs as sampled in the last cycle
+  const dct::HxOutputs& hx_seen() const { return hx_seen_; }
+  bool has_hx_ports() const;
   uint64_t last_lane_bad() const { return last_lane_bad_; }
   // frames seen with CONFIGURED set, and with any jet or sum, since the last clear
   uint64_t seen_configured() const { return seen_configured_; }
@@ -157,6 +163,7 @@ class Bench {
   int table_write_bank() const;
   void write_trace();
   void check_frame();
+  void check_exchange();
   void latency_check(uint64_t start, uint64_t header);
   void track_lock();
   void check_lane_driver();
@@ -204,6 +211,10 @@ class Bench {
   uint64_t seen_energy_ = 0;
   uint64_t seen_mem_ue_ = 0;
   uint64_t latency_frames_ = 0;
+  uint64_t hx_compared_ = 0;
+  uint64_t hx_valid_compared_ = 0;
+  uint64_t hx_mismatched_ = 0;
+  dct::HxOutputs hx_seen_{};
   int latency_min_ = 1 << 30;
   int latency_max_ = -1;
   std::deque<std::pair<uint64_t, dct::LaneInputs>> driven_;
@@ -215,7 +226,9 @@ class Bench {
   bool compare_model_ = true;
   bool first_access_ = false;
   bool check_register_timing_ = false;
+  // earliest deskew input of the lock window, in lane driver skew, and S of the lock
   int earliest_skew_ = 0;
+  int lock_span_ = 4;
   std::function<void()> edge_hook_;
   // watched rows that held their clean codeword after the last edge
   std::set<std::pair<int, int>> watched_clean_;

@@ -4,6 +4,13 @@
 
 namespace tb {
 
+namespace {
+
+// A halo lane sent through a neighbour at a large HOP runs up to about 40 cycles late
+constexpr int64_t kOldestCrossing = 6;
+
+}  // namespace
+
 uint16_t crc16_words(const uint64_t* words, int count) {
   static const auto table = [] {
     std::array<uint16_t, 256> entries{};
@@ -44,9 +51,12 @@ LaneDriver::LaneDriver(int core)
     : grid_(core + 8),
       lanes_((core + 8) * (core + 8) / 16),
       skew_(lanes_, 0),
+      lane_id_(lanes_, 0),
       first_(lanes_, 0),
       last_(lanes_, UINT64_MAX),
-      slips_(lanes_) {}
+      slips_(lanes_) {
+  for (int lane = 0; lane < lanes_; ++lane) lane_id_[lane] = lane;
+}
 
 void LaneDriver::start(uint64_t cycle, uint32_t orbit_len) {
   running_ = true;
@@ -134,7 +144,8 @@ const std::vector<LaneDriver::LaneFrame>& LaneDriver::frames_of(uint64_t k) {
     if (error == LaneError::kBcn) bcn_value = (bcn_value + 1) & 0xFFF;
     if (error == LaneError::kBc0Missing) bc0 = false;
     if (error == LaneError::kBc0Wrong) bc0 = true;
-    frame.words = build_lane_frame(error == LaneError::kLaneId ? (lane + 1) % 64 : lane, bcn_value, bc0, towers);
+    int id = lane_id_[lane];
+    frame.words = build_lane_frame(error == LaneError::kLaneId ? (id + 1) % 64 : id, bcn_value, bc0, towers);
     if (error == LaneError::kMarker) {
       frame.words[0] ^= uint64_t{0x01} << 56;
       frame.words[8] = crc16_words(frame.words.data(), 8);
@@ -143,7 +154,7 @@ const std::vector<LaneDriver::LaneFrame>& LaneDriver::frames_of(uint64_t k) {
     if (error == LaneError::kGarbage) frame.present = false;
     if (error == LaneError::kValidDrop) frame.invalid_word = 4;
   }
-  while (!frames_.empty() && frames_.begin()->first + 4 < k) frames_.erase(frames_.begin());
+  while (!frames_.empty() && frames_.begin()->first + kOldestCrossing < k) frames_.erase(frames_.begin());
   return frames_.emplace(k, std::move(frames)).first->second;
 }
 
@@ -156,7 +167,7 @@ dct::LaneInputs LaneDriver::drive(uint64_t cycle) {
     // latest crossing whose frame covers this cycle at its own skew
     int64_t crossing = -1;
     int word = 0;
-    for (int64_t k = static_cast<int64_t>(newest); k >= 0 && k + 2 >= static_cast<int64_t>(newest); --k) {
+    for (int64_t k = static_cast<int64_t>(newest); k >= 0 && k + kOldestCrossing >= static_cast<int64_t>(newest); --k) {
       uint64_t begin = base_ + 9 * static_cast<uint64_t>(k) + skew_at(lane, k);
       if (cycle >= begin && cycle < begin + 9) {
         crossing = k;

@@ -41,6 +41,12 @@ class LaneDriver {
   void set_generator(Generator generator) { generator_ = std::move(generator); }
 
   void set_skew(int lane, int skew) { skew_[lane] = skew; }
+  // lane ID in the header, the lane itself unless set (a halo lane sent by a neighbour)
+  void set_lane_id(int lane, int id) {
+    lane_id_[lane] = id;
+    frames_.clear();
+  }
+  int lane_id(int lane) const { return lane_id_[lane]; }
   int skew(int lane) const { return skew_[lane]; }
   // A lane sends nothing before its first crossing, and nothing from its last on
   void set_window(int lane, uint64_t first, uint64_t last) {
@@ -87,6 +93,7 @@ class LaneDriver {
   std::vector<OrbitChange> changes_;
   Generator generator_;
   std::vector<int> skew_;
+  std::vector<int> lane_id_;
   std::vector<uint64_t> first_, last_;
   std::map<std::pair<int, uint64_t>, LaneError> errors_;
   std::vector<std::map<uint64_t, int>> slips_;
