@@ -547,6 +547,7 @@ class DctModel {
   uint32_t hx_hop_ = 0;
   bool setting_exchange_ = false;
   int setting_hop_ = 0;
+  uint64_t setting_held_until_ = 0;  // X is held through the decision, H + 11
   bool lock_exchange_ = false;
   int lock_span_ = kSpanDuplicated;
   int lock_hop_ = 0;

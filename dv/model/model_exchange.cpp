@@ -86,9 +86,9 @@ void DctModel::hx_forward() {
 }
 
 // X of cycle t is HX_CTRL of t - 1 while the block is unlocked and no
-// collection or event is open, and is held otherwise
+// collection is open, and is held from H through the decision in H + 11
 void DctModel::follow_setting() {
-  if (locked_ || collecting_ || event_pending_) return;
+  if (locked_ || collecting_ || event_pending_ || now_ <= setting_held_until_) return;
   setting_exchange_ = (hx_rx_en_ & 0xFFu) != 0;
   setting_hop_ = static_cast<int>(hx_hop_ & 0x1Fu);
 }

@@ -51,6 +51,7 @@ void DctModel::reset() {
   hx_hop_ = 0;
   setting_exchange_ = false;
   setting_hop_ = 0;
+  setting_held_until_ = 0;
   lock_exchange_ = false;
   lock_span_ = kSpanDuplicated;
   lock_hop_ = 0;
@@ -245,6 +246,7 @@ void DctModel::seek_lock(uint64_t cycle) {
     if (!any) return;
     collecting_ = true;
     collect_start_ = cycle;
+    setting_held_until_ = cycle + 11;
     for (auto& offsets : collect_offsets_) offsets.clear();
   }
 
@@ -499,6 +501,7 @@ void DctModel::do_resync() {
   locked_ = false;
   collecting_ = false;
   event_pending_ = false;
+  setting_held_until_ = 0;
   seek_from_ = edge + 1;
   arriving_.clear();
   if ((commit_ != CommitState::kIdle || bank_.rollback_pending) && !swap_kept) {
