@@ -187,7 +187,8 @@ void latency_case(Bench& bench, bool exchange, int hop, const LaneFunction& skew
   for (int l = 0; l < bench.lanes().lanes(); ++l) {
     bool core_lane = dct::hx_lane_dir(bench.core(), l) == dct::kNoDirection;
     int arrival = bench.lanes().skew(l) + (exchange && core_lane ? dct::kHxDelay + hop : 0);
-    if (core_lane) earliest = std::min(earliest, bench.lanes().skew(l));
+    // the earliest detector lane: a core lane in exchange mode, any lane with duplicated links
+    if (core_lane || !exchange) earliest = std::min(earliest, bench.lanes().skew(l));
     first = std::min(first, arrival);
     last = std::max(last, arrival);
   }
