@@ -1349,6 +1349,49 @@ void test_exchange_lock(int hop, bool late_hop) {
     frames = frames && (frame.cycle - word8 - hop - 79) % 9 == 0 && (frame.options.front().lane1[1] & 0xFFFF) == 0;
   }
   check(frames, tag + "frames at E + HOP + 79 with no lane bad");
+
+  // HOP and RX_EN written while locked keep the alignment, RX_EN changes the ID check
+  bench.seen.clear();
+  bench.write(kRegHxCtrl, 0xFF | (0xFFu << 8) | (static_cast<uint32_t>(hop + 7) << 16));
+  bench.run(9 * 40);
+  bool kept = bench.model.lock_core_delay() == kHxDelay + hop && !bench.seen.empty();
+  for (const ExpectedFrame& frame : bench.seen) kept = kept && (frame.options.front().lane1[1] & 0xFFFF) == 0;
+  check(kept, tag + "HOP written while locked changes nothing");
+  bench.write(kRegHxCtrl, 0xFF | (0xFDu << 8) | (static_cast<uint32_t>(hop) << 16));
+  bench.run(9 * 14);
+  bench.seen.clear();
+  bench.run(9 * 20);
+  bool eta_minus = !bench.seen.empty();
+  for (const ExpectedFrame& frame : bench.seen) eta_minus = eta_minus && (frame.options.front().lane1[1] & 0xFFFF) == 0x0110;
+  check(eta_minus, tag + "RX_EN bit 1 cleared while locked fails lanes 4 and 8 only");
+}
+
+// A lane absent at the lock joins at tap 2S at the next BCN 0 crossing, in both modes
+void test_exchange_join(bool exchange) {
+  std::string tag = std::string("join at tap 2S, ") + (exchange ? "exchange: " : "duplicated: ");
+  const int hop = 2;
+  int span = exchange ? kSpanExchange : kSpanDuplicated;
+  Bench bench(8);
+  bench.start = 200;
+  for (int l = 0; l < bench.model.lanes(); ++l) {
+    bench.skew[l] = 8;
+    if (exchange && !bench.model.core_lane(l)) {
+      bench.lane_id[l] = hx_source_id(8, l);
+      bench.skew[l] = 8 + kHxDelay + hop;
+    }
+  }
+  int anchor = 8 + (exchange ? kHxDelay + hop : 0);
+  bench.skew[0] = anchor - span;
+  bench.dead_lanes = 1;
+  bench.run(50);
+  bench.write(DCT_REG_ORBIT_LEN, bench.orbit_len);
+  if (exchange) bench.write(kRegHxCtrl, 0xFF | (0xFFu << 8) | (static_cast<uint32_t>(hop) << 16));
+  bench.write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_FORCE_LOCK);
+  bench.run(300);
+  check(bench.model.locked() && bench.model.lane_aligned() == 0xFFFE, tag + "locked without lane 0");
+  bench.dead_lanes = 0;
+  bench.run(9 * 40);
+  check(bench.model.lane_aligned() == 0xFFFF && bench.model.lane_tap(0) == 2 * span, tag + "lane 0 aligned at tap 2S");
 }
 
 void test_lock() {
@@ -1641,6 +1684,8 @@ int main(int argc, char** argv) {
   test_exchange_forwarding();
   test_exchange_lock(0, false);
   test_exchange_lock(23, true);
+  test_exchange_join(false);
+  test_exchange_join(true);
   test_lock_rise(false, false);
   test_lock_rise(true, false);
   test_lock_rise(false, true);

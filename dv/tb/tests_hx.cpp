@@ -269,7 +269,7 @@ void join_case(Bench& bench, bool exchange, bool forced) {
   if (forced) bench.write(DCT_REG_LINK_CTRL, DCT_LINK_CTRL_FORCE_LOCK);
   drive_lanes(bench, exchange, hop, skew, zero());
   int anchor = present + (exchange ? dct::kHxDelay + hop : 0);
-  bench.lanes().set_skew(joining, anchor - 2 * span);
+  bench.lanes().set_skew(joining, anchor - span);
   const uint64_t start = 3 * kOrbit;
   bench.lanes().set_window(joining, start, UINT64_MAX);
   bench.start_traffic(kOrbit);
