@@ -853,8 +853,8 @@ int Bench::sram_bit(int sram, int row, int bit) { return dct_sram_peek_bit(sram,
 
 int Bench::finish() {
   std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
-  std::printf("exchange cycles compared %" PRIu64 " (%" PRIu64 " words with valid high), mismatched %" PRIu64 "\n",
-              hx_compared_, hx_valid_compared_, hx_mismatched_);
+  std::printf("exchange cycles compared %" PRIu64 " of %" PRIu64 " (%" PRIu64 " words with valid high), mismatched %" PRIu64 "\n",
+              hx_compared_, cycle_, hx_valid_compared_, hx_mismatched_);
   if (latency_frames_)
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);

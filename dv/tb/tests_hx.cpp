@@ -370,6 +370,14 @@ void test_tx_en(Bench& bench) {
   bench.set_edge_hook(nullptr);
 }
 
+// Cycle A_n of the first lane crossing whose A_n + offset is at least a few cycles ahead,
+// with out0 the first output word of lane crossing 0 (A_0 + 72)
+uint64_t alignment_cycle(Bench& bench, uint64_t out0, int offset, uint64_t& crossing) {
+  crossing = 0;
+  while (out0 + 9 * crossing < 72 + bench.cycle() + 4 + static_cast<uint64_t>(std::max(0, -offset))) ++crossing;
+  return out0 + 9 * crossing - 72;
+}
+
 // Per-lane BAD counts
 std::vector<uint32_t> bad_counts(Bench& bench) {
   std::vector<uint32_t> counts;
@@ -393,14 +401,19 @@ void test_rx_en(Bench& bench) {
     std::vector<uint32_t> before = bad_counts(bench);
     uint32_t id_before = bench.read(DCT_REG_MON_LANE_ID);
     uint32_t crc_before = bench.read(DCT_REG_MON_LANE_CRC);
-    bench.write(dct::kRegHxCtrl, hx_ctrl(0xFF, 0xFFu & ~(1u << direction), hop));
+    // written in mid-crossing, away from the phase 8 that samples RX_EN with LANE_MASK
+    uint64_t crossing = 0;
+    bench.apb_at(alignment_cycle(bench, out0, 4, crossing) + 4, dct::kRegHxCtrl, true,
+                 hx_ctrl(0xFF, 0xFFu & ~(1u << direction), hop));
+    if (bench.options().verbose) bench.note(what + " with access " + std::to_string(bench.cycle() - 2));
     bench.run_crossings(2);
     uint64_t since = bench.cycle() + 9 * 11;
     bench.run_crossings(2 * kOrbit);
     check_frames(bench, since, out0, wrong, what);
 
     // RX_EN set again, so the counts settle before they are read
-    bench.write(dct::kRegHxCtrl, hx_ctrl(0xFF, 0xFF, hop));
+    bench.apb_at(alignment_cycle(bench, out0, 4, crossing) + 4, dct::kRegHxCtrl, true, hx_ctrl(0xFF, 0xFF, hop));
+    if (bench.options().verbose) bench.note("RX_EN set again with access " + std::to_string(bench.cycle() - 2));
     bench.run_crossings(3);
     std::vector<uint32_t> after = bad_counts(bench);
     uint32_t added = 0;
@@ -422,6 +435,67 @@ void test_rx_en(Bench& bench) {
     since = bench.cycle() + 9 * 11;
     bench.run_crossings(14);
     check_frames(bench, since, out0, 0, what + ", then set");
+  }
+}
+
+// RX_EN is sampled for the lane ID check in the same cycle as LANE_MASK, so a
+// write of either with the same access cycle applies to the same crossing.
+// Each is written with access cycles A_n - 3 to A_n + 3 of a crossing n, and
+// the first crossing that shows the lane bad must be the same for both. The
+// specification leaves the crossing open within a few cycles of the phase 8,
+// so the frames are not compared with the model here, only their format.
+void test_rx_en_sample(Bench& bench) {
+  traffic(bench);
+  const int hop = 2;
+  if (!bring_up_hx(bench, true, hop, spread(), zero())) return;
+  uint64_t out0 = bench.lanes().base() + 8 + hop + 79;
+  const int direction = dct::kEtaMinus;
+  uint64_t id_lanes = halo_lanes(bench, direction);
+  const int masked_lane = 7;  // a core lane at CORE 8 and at CORE 16
+  uint64_t mask_bit = uint64_t{1} << masked_lane;
+  bench.compare_model(false);
+
+  // first crossing of n, n + 1 whose frame flags the lanes, -1 when neither does
+  auto first_bad = [&](uint64_t crossing, uint64_t lanes) {
+    bench.run_until([&] { return bench.cycle() > out0 + 9 * (crossing + 2); }, 9 * 20, "the frames");
+    int first = -1, seen = 0;
+    for (uint64_t k = crossing; k <= crossing + 1; ++k) {
+      for (const auto& frame : bench.seen_frames()) {
+        if (frame.cycle != out0 + 9 * k) continue;
+        ++seen;
+        if (first < 0 && ((frame.words.lane1[1] & 0xFFFFFFFFFull) & lanes) == lanes) first = static_cast<int>(k - crossing);
+      }
+    }
+    if (seen != 2) bench.error("frames of crossings n and n + 1 not both seen");
+    return first;
+  };
+  bench.run_crossings(4);
+
+  for (int offset = -3; offset <= 3; ++offset) {
+    uint64_t crossing = 0;
+    uint64_t a_cycle = alignment_cycle(bench, out0, offset, crossing);
+    bench.apb_at(a_cycle + offset, DCT_REG_LANE_MASK_LO, true, static_cast<uint32_t>(mask_bit));
+    int by_mask = first_bad(crossing, mask_bit);
+    bench.write(DCT_REG_LANE_MASK_LO, 0);
+    bench.run_crossings(3);
+
+    a_cycle = alignment_cycle(bench, out0, offset, crossing);
+    bench.apb_at(a_cycle + offset, dct::kRegHxCtrl, true, hx_ctrl(0xFF, 0xFFu & ~(1u << direction), hop));
+    int by_rx_en = first_bad(crossing, id_lanes);
+    // set again, and the lanes relock at the next BCN 0 crossing
+    bench.write(dct::kRegHxCtrl, hx_ctrl(0xFF, 0xFF, hop));
+    uint64_t join = next_bc0(bench, bench.current_crossing() + 1);
+    bench.run_until([&] { return bench.current_crossing() >= join + 2; }, 9 * 2 * kOrbit, "the relock");
+    if (aligned_lanes(bench) != all_lanes(bench)) bench.error("lanes not aligned again after an RX_EN trial");
+
+    std::string what = "writes with access A_n" + std::string(offset < 0 ? "" : "+") + std::to_string(offset);
+    if (bench.options().verbose)
+      bench.note(what + ": LANE_MASK applies from n+" + std::to_string(by_mask) + ", RX_EN from n+" +
+                 std::to_string(by_rx_en));
+    if (by_mask < 0 || by_rx_en < 0) bench.error(what + ": a write did not reach the lane checks of n or n + 1");
+    else if (by_mask != by_rx_en)
+      bench.error(what + ": LANE_MASK applies from crossing n+" + std::to_string(by_mask) + ", RX_EN from n+" +
+                  std::to_string(by_rx_en));
   }
 }
 
@@ -523,6 +597,7 @@ void test_reset(Bench& bench) {
       bench.release_reset_with_access(dct::kRegHxCtrl, true, value);
     }
     for (uint64_t t = release; t < release + 12; ++t) expect_forwarded(bench, log, t, t >= release + 4 ? 0xFFu : 0u, "after the release");
+    bench.write(DCT_REG_ORBIT_LEN, kOrbit);
     if (bench.read(dct::kRegHxCtrl) != value) bench.error("HX_CTRL written in the first cycle after reset was lost");
     if (!bench.wait_lock()) return;
     expect_mode(bench, true, "after the reset");
@@ -541,6 +616,7 @@ TestRegistration hop_large("top_hx_hop_large", test_hop_large);
 TestRegistration join("top_hx_join", test_join);
 TestRegistration tx_en("top_hx_tx_en", test_tx_en);
 TestRegistration rx_en("top_hx_rx_en", test_rx_en);
+TestRegistration rx_en_sample("top_hx_rx_en_sample", test_rx_en_sample);
 TestRegistration write_locked("top_hx_write_locked", test_write_locked);
 TestRegistration unmask("top_hx_unmask", test_unmask);
 TestRegistration reset("top_hx_reset", test_reset);
