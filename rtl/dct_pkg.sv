@@ -57,6 +57,11 @@ package dct_pkg;
     return core / DATA_PHASES;
   endfunction
 
+  // Grid rows of one row group
+  function automatic int rows_per_group(input int core);
+    return grid_edge(core) / DATA_PHASES;
+  endfunction
+
   // Halo exchange. Directions in the bit order of HX_CTRL.TX_EN and RX_EN, each
   // naming the side where the neighbour sits.
   localparam int HX_DELAY = 2;
@@ -86,8 +91,7 @@ package dct_pkg;
     return 4 * (core / LANE_PATCH) + 4;
   endfunction
 
-  function automatic int lane_of_patch(input int core, input int patch_row,
-                                       input int patch_column);
+  function automatic int lane_of_patch(input int core, input int patch_row, input int patch_column);
     return patch_row * (grid_edge(core) / LANE_PATCH) + patch_column;
   endfunction
 
