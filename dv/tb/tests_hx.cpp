@@ -439,11 +439,10 @@ void test_rx_en(Bench& bench) {
 }
 
 // RX_EN is sampled for the lane ID check in the same cycle as LANE_MASK, so a
-// write of either with the same access cycle applies to the same crossing.
-// Each is written with access cycles A_n - 3 to A_n + 3 of a crossing n, and
-// the first crossing that shows the lane bad must be the same for both. The
-// specification leaves the crossing open within a few cycles of the phase 8,
-// so the frames are not compared with the model here, only their format.
+// write of either with access cycle A <= A_n applies to crossing n and a later
+// one to n + 1. Each is written with access cycles A_n - 3 to A_n + 3 of a
+// crossing n, and the first crossing that shows the lane bad must be the one
+// the rule gives, the same for both.
 void test_rx_en_sample(Bench& bench) {
   traffic(bench);
   const int hop = 2;
@@ -453,7 +452,6 @@ void test_rx_en_sample(Bench& bench) {
   uint64_t id_lanes = halo_lanes(bench, direction);
   const int masked_lane = 7;  // a core lane at CORE 8 and at CORE 16
   uint64_t mask_bit = uint64_t{1} << masked_lane;
-  bench.compare_model(false);
 
   // first crossing of n, n + 1 whose frame flags the lanes, -1 when neither does
   auto first_bad = [&](uint64_t crossing, uint64_t lanes) {
@@ -492,10 +490,10 @@ void test_rx_en_sample(Bench& bench) {
     if (bench.options().verbose)
       bench.note(what + ": LANE_MASK applies from n+" + std::to_string(by_mask) + ", RX_EN from n+" +
                  std::to_string(by_rx_en));
-    if (by_mask < 0 || by_rx_en < 0) bench.error(what + ": a write did not reach the lane checks of n or n + 1");
-    else if (by_mask != by_rx_en)
+    int want = offset <= 0 ? 0 : 1;
+    if (by_mask != want || by_rx_en != want)
       bench.error(what + ": LANE_MASK applies from crossing n+" + std::to_string(by_mask) + ", RX_EN from n+" +
-                  std::to_string(by_rx_en));
+                  std::to_string(by_rx_en) + ", expected n+" + std::to_string(want));
   }
 }
 
