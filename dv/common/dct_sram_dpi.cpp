@@ -3,6 +3,7 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <map>
 #include <string>
 
@@ -22,13 +23,22 @@ struct SramEntry {
   int width;
 };
 
-std::map<int, SramEntry>& registry() {
-  static std::map<int, SramEntry> entries;
+// Every SRAM is filed under its owner, the design it belongs to in a model with
+// more than one, and the calls reach the SRAMs of the selected owner
+std::map<std::pair<int, int>, SramEntry>& registry() {
+  static std::map<std::pair<int, int>, SramEntry> entries;
   return entries;
 }
 
+std::function<int(const std::string&)>& owner_rule() {
+  static std::function<int(const std::string&)> rule;
+  return rule;
+}
+
+int selected_owner = 0;
+
 const SramEntry* find_bit(int sram_id, int row, int bit) {
-  auto it = registry().find(sram_id);
+  auto it = registry().find({selected_owner, sram_id});
   if (it == registry().end()) return nullptr;
   const SramEntry& entry = it->second;
   if (row < 0 || row >= entry.depth || bit < 0 || bit >= entry.width) return nullptr;
@@ -43,30 +53,37 @@ extern "C" void dct_sram_register(int sram_id, int depth, int width) {
   svScope scope = svGetScope();
   const char* scope_name = svGetNameFromScope(scope);
   std::string name = scope_name ? scope_name : "";
-  auto it = registry().find(sram_id);
+  int owner = owner_rule() ? owner_rule()(name) : 0;
+  auto it = registry().find({owner, sram_id});
   if (it != registry().end() && it->second.name != name) {
     std::fprintf(stderr, "dct_sram_register: SRAM_ID %d used by %s and %s\n", sram_id,
                  it->second.name.c_str(), name.c_str());
     std::abort();
   }
-  registry()[sram_id] = SramEntry{scope, name, depth, width};
+  registry()[{owner, sram_id}] = SramEntry{scope, name, depth, width};
 }
 
-bool dct_sram_known(int sram_id) { return registry().count(sram_id) != 0; }
+void dct_sram_set_owner_rule(std::function<int(const std::string&)> rule) { owner_rule() = std::move(rule); }
+
+void dct_sram_select_owner(int owner) { selected_owner = owner; }
+
+bool dct_sram_known(int sram_id) { return registry().count({selected_owner, sram_id}) != 0; }
 
 int dct_sram_depth(int sram_id) {
-  auto it = registry().find(sram_id);
+  auto it = registry().find({selected_owner, sram_id});
   return it == registry().end() ? -1 : it->second.depth;
 }
 
 int dct_sram_width(int sram_id) {
-  auto it = registry().find(sram_id);
+  auto it = registry().find({selected_owner, sram_id});
   return it == registry().end() ? -1 : it->second.width;
 }
 
 std::vector<int> dct_sram_ids() {
   std::vector<int> ids;
-  for (const auto& item : registry()) ids.push_back(item.first);
+  for (const auto& item : registry()) {
+    if (item.first.first == selected_owner) ids.push_back(item.first.second);
+  }
   return ids;
 }
 

@@ -2,7 +2,15 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
+#include <string>
 #include <vector>
+
+// A model with several designs files each SRAM under the owner that the rule
+// gives for its scope name (owner 0 without a rule), and every call below
+// reaches the SRAMs of the selected owner
+void dct_sram_set_owner_rule(std::function<int(const std::string&)> rule);
+void dct_sram_select_owner(int owner);
 
 bool dct_sram_known(int sram_id);
 int dct_sram_depth(int sram_id);

@@ -5,8 +5,8 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdarg>
+#include <cstdlib>
 
-#include "Vdct_top.h"
 #include "dct_sram_dpi.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -28,47 +28,49 @@ bool spy_window(uint16_t addr) { return addr >= DCT_REG_SPY_CTRL && addr < DCT_R
 
 }  // namespace
 
+Options parse_options(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; ++i) {
+    std::string arg = argv[i];
+    auto value = [&](const char* name) -> const char* {
+      std::string prefix = std::string("+") + name + "=";
+      return arg.rfind(prefix, 0) == 0 ? argv[i] + prefix.size() : nullptr;
+    };
+    if (const char* text = value("test")) options.test = text;
+    else if (const char* text = value("seed")) options.seed = std::strtoull(text, nullptr, 0);
+    else if (const char* text = value("crossings")) options.crossings = std::atoi(text);
+    else if (const char* text = value("dump")) options.dump = text;
+    else if (const char* text = value("coverage")) options.coverage = text;
+    else if (const char* text = value("trace")) options.trace = text;
+    else if (const char* text = value("max_cycles")) options.max_cycles = std::strtoull(text, nullptr, 0);
+    else if (arg == "+verbose") options.verbose = true;
+  }
+  return options;
+}
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "%016" PRIx64, value);
   return text;
 }
 
-Bench::Bench(const Options& options, int argc, char** argv)
+Bench::Bench(const Options& options, Hardware& hardware, int chip)
     : options_(options),
-      context_(new VerilatedContext),
+      hw_(hardware),
+      chip_(chip),
       core_(TB_CORE),
       egm_(TB_EGM_EN != 0),
       tau_(TB_TAU_EN != 0),
       model_(TB_CORE, TB_EGM_EN != 0, TB_SPY_EN != 0, TB_TAU_EN != 0),
       lanes_(TB_CORE),
-      rng_(options.seed * 0x9E3779B97F4A7C15ull + 1) {
+      rng_(options.seed * 0x9E3779B97F4A7C15ull + 1 + static_cast<uint64_t>(chip) * 0xD1B54A32D192ED03ull) {
   // The model hears of a register access in its pready cycle, one cycle after
   // the access cycle, so its phase counter runs one cycle behind phase 0 of the
   // specification (A_n + 2) to show each register as of the access cycle.
   model_.set_phase0_offset(kPhase0AfterWord8 + 1);
 
-  context_->commandArgs(argc, argv);
-  context_->randReset(2);
-  context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
-  top_.reset(new Vdct_top(context_.get()));
-
-  // Assertions wake up after the first clock edges of the power-up reset. Before
-  // that the synchronized reset inside the block still holds its random value.
-  context_->assertOn(false);
-
-  // power-up: SRAMs register and fill at the first eval
-  top_->clk = 0;
-  top_->rst_n = 0;
-  top_->psel = 0;
-  top_->penable = 0;
-  top_->pwrite = 0;
-  top_->paddr = 0;
-  top_->pwdata = 0;
-  top_->pstrb = 0;
-  top_->pprot = 0;
-  top_->lane_valid = 0;
-  top_->eval();
+  // power-up: the hardware has evaluated once with every input low
+  hw_.set_inputs(chip_, in_);
   in_reset_ = true;
   model_.reset();
   model_base_ = cycle_;
@@ -106,45 +108,58 @@ void Bench::check_lane_driver() {
 Bench::~Bench() {
   if (dump_) std::fclose(dump_);
   if (trace_) std::fclose(trace_);
-  top_->final();
 }
 
 // Each kind of error is printed a few times and counted
 void Bench::error(const std::string& message) {
   ++errors_;
   std::string kind = message.substr(0, message.find_first_of("0123456789:"));
-  if (error_kinds_[kind]++ < kReportLimit) std::printf("ERROR cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+  if (error_kinds_[kind]++ < kReportLimit)
+    std::printf("ERROR %scycle %" PRIu64 ": %s\n", name_.empty() ? "" : (name_ + " ").c_str(), cycle_, message.c_str());
 }
 
 void Bench::note(const std::string& message) {
-  std::printf("cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+  std::printf("%scycle %" PRIu64 ": %s\n", name_.empty() ? "" : (name_ + " ").c_str(), cycle_, message.c_str());
 }
 
 // Clock
 
 void Bench::step() {
+  if (clock_) {
+    clock_();
+    return;
+  }
+  drive();
+  hw_.eval_low();
+  sample();
+  hw_.eval_high();
+  advance();
+}
+
+void Bench::drive() {
   // lanes
-  dct::LaneInputs inputs = lanes_.drive(cycle_);
+  dct::LaneInputs inputs = lane_source_ ? lane_source_(cycle_) : lanes_.drive(cycle_);
   driven_.emplace_back(cycle_, inputs);
   while (driven_.size() > kDrivenHistory) driven_.pop_front();
   uint64_t all = lanes_.lanes() == 64 ? ~uint64_t{0} : (uint64_t{1} << lanes_.lanes()) - 1;
-  top_->lane_valid = inputs.valid & all;
-  for (int l = 0; l < lanes_.lanes(); ++l) {
-    top_->lane_data[2 * l] = static_cast<uint32_t>(inputs.data[l]);
-    top_->lane_data[2 * l + 1] = static_cast<uint32_t>(inputs.data[l] >> 32);
-  }
+  in_.lane_valid = inputs.valid & all;
+  for (int l = 0; l < lanes_.lanes(); ++l) in_.lane_data[l] = inputs.data[l];
 
   // APB
-  top_->psel = apb_state_ == ApbState::kSetup || apb_state_ == ApbState::kAccess;
-  top_->penable = apb_state_ == ApbState::kAccess;
-  top_->paddr = apb_addr_;
-  top_->pwrite = apb_write_;
-  top_->pwdata = apb_data_;
-  top_->pstrb = apb_write_ ? apb_strb_ : 0;
-  top_->pprot = static_cast<uint8_t>(rng_() & 7);
+  in_.psel = apb_state_ == ApbState::kSetup || apb_state_ == ApbState::kAccess;
+  in_.penable = apb_state_ == ApbState::kAccess;
+  in_.paddr = apb_addr_;
+  in_.pwrite = apb_write_;
+  in_.pwdata = apb_data_;
+  in_.pstrb = apb_write_ ? apb_strb_ : 0;
+  in_.pprot = static_cast<uint8_t>(rng_() & 7);
+  hw_.set_inputs(chip_, in_);
+}
 
-  top_->clk = 0;
-  top_->eval();
+// After the clock has fallen: the values presented in this cycle
+void Bench::sample() {
+  hw_.get_outputs(chip_, out_);
+  const dct::LaneInputs& inputs = driven_.back().second;
 
   // The spy acts on a transfer in its cycle A + 1, so the model hears of it then.
   // A transfer that waited for the post-reset clear has A in cycle D.
@@ -155,10 +170,10 @@ void Bench::step() {
   // model first, then the APB completion of this edge
   model_.cycle(inputs);
   track_lock();
-  if (apb_state_ == ApbState::kAccess && top_->pready) {
+  if (apb_state_ == ApbState::kAccess && out_.pready) {
     if (in_reset_) error("pready high during reset");
-    apb_seen_.slverr = top_->pslverr;
-    apb_seen_.rdata = top_->prdata;
+    apb_seen_.slverr = out_.pslverr;
+    apb_seen_.rdata = out_.prdata;
     apb_seen_.cycles = cycle_ - apb_start_;
     dct::ApbResult expected = apb_write_ ? model_.apb_write(apb_addr_, apb_data_, apb_strb_, apb_seen_.slverr)
                                          : model_.apb_read(apb_addr_);
@@ -197,23 +212,22 @@ void Bench::step() {
   sample_outputs();
   check_irq();
   if (trace_) write_trace();
+}
 
-  top_->clk = 1;
-  context_->timeInc(1);
-  top_->eval();
-  context_->timeInc(1);
+// After the rising edge
+void Bench::advance() {
   bool access_next = apb_state_ == ApbState::kSetup;
   if (apb_state_ == ApbState::kSetup) apb_state_ = ApbState::kAccess;
   watch_repairs();
 
   ++cycle_;
   if (access_next) model_.apb_access(std::max(cycle_, first_access_at_) - model_base_);
-  if (cycle_ == 3) context_->assertOn(true);
+  if (cycle_ == 3) hw_.context().assertOn(true);
   if (cycle_ % (9 * 64) == 0 && lanes_.running()) {
     uint64_t newest = cycle_ > lanes_.base() ? (cycle_ - lanes_.base()) / 9 : 0;
     if (newest > 64) lanes_.forget_before(newest - 64);
   }
-  if (context_->gotFinish() || context_->gotError()) {
+  if (hw_.context().gotFinish() || hw_.context().gotError()) {
     std::printf("ERROR cycle %" PRIu64 ": simulation stopped by the design (assertion or $finish)\n", cycle_);
     std::fflush(stdout);
     std::exit(1);
@@ -232,12 +246,12 @@ void Bench::step() {
 // pprot, then out_valid, out_data, pready, prdata, pslverr and irq
 void Bench::write_trace() {
   int lanes = lanes_.lanes();
-  std::fprintf(trace_, "%x %" PRIx64 " ", top_->rst_n, uint64_t(top_->lane_valid));
-  for (int word = 2 * lanes - 1; word >= 0; --word) std::fprintf(trace_, "%08x", top_->lane_data[word]);
-  std::fprintf(trace_, " %x %x %x %x %x %x %x %x ", top_->psel, top_->penable, top_->pwrite, top_->paddr,
-               top_->pwdata, top_->pstrb, top_->pprot, top_->out_valid);
-  for (int word = 3; word >= 0; --word) std::fprintf(trace_, "%08x", top_->out_data[word]);
-  std::fprintf(trace_, " %x %x %x %x\n", top_->pready, top_->prdata, top_->pslverr, top_->irq);
+  std::fprintf(trace_, "%x %" PRIx64 " ", in_.rst_n, in_.lane_valid);
+  for (int lane = lanes - 1; lane >= 0; --lane) std::fprintf(trace_, "%016" PRIx64, in_.lane_data[lane]);
+  std::fprintf(trace_, " %x %x %x %x %x %x %x %x ", in_.psel, in_.penable, in_.pwrite, in_.paddr, in_.pwdata,
+               in_.pstrb, in_.pprot, out_.out_valid);
+  for (int lane = 1; lane >= 0; --lane) std::fprintf(trace_, "%016" PRIx64, out_.out_data[lane]);
+  std::fprintf(trace_, " %x %x %x %x\n", out_.pready, out_.prdata, out_.pslverr, out_.irq);
 }
 
 void Bench::run(uint64_t cycles) {
@@ -257,8 +271,9 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const s
 // Reset
 
 void Bench::assert_reset() {
-  top_->rst_n = 0;
-  top_->eval();
+  in_.rst_n = false;
+  hw_.set_inputs(chip_, in_);
+  hw_.eval();
   in_reset_ = true;
   model_.reset();
   model_base_ = cycle_;
@@ -271,7 +286,7 @@ void Bench::assert_reset() {
 // The next edge is cycle 0 of the specification's reset timing, and the clear
 // is done in cycle D, where a transfer that waited for it has its access cycle
 void Bench::release_reset() {
-  top_->rst_n = 1;
+  in_.rst_n = true;
   model_.release_reset();
   in_reset_ = false;
   clear_end_ = cycle_ + static_cast<uint64_t>(model_.clear_cycles());
@@ -312,7 +327,7 @@ ApbSeen Bench::apb_through_reset(uint16_t addr, bool write, uint32_t data, uint6
   first_access_at_ = UINT64_MAX;
   for (uint64_t i = 0; i < low_cycles; ++i) {
     step();
-    if (top_->out_valid) error("out_valid high during reset");
+    if (out_valid_now()) error("out_valid high during reset");
   }
   uint64_t release = cycle_;
   release_reset();
@@ -338,7 +353,7 @@ void Bench::reset(uint64_t low_cycles) {
   assert_reset();
   for (uint64_t i = 0; i < low_cycles; ++i) {
     step();
-    if (top_->out_valid) error("out_valid high during reset");
+    if (out_valid_now()) error("out_valid high during reset");
   }
   release_reset_with_access(DCT_REG_ID, false, 0);
 }
@@ -373,7 +388,7 @@ ApbSeen Bench::apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data,
 }
 
 uint64_t Bench::crossing_phase0(uint64_t crossing) const {
-  return lanes_.base() + 9 * crossing + earliest_skew_ + 12 + kPhase0AfterWord8;
+  return lanes_.base() + 9 * crossing + earliest_skew_ + alignment_delay_ + 8 + kPhase0AfterWord8;
 }
 
 void Bench::expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what) {
@@ -399,7 +414,7 @@ void Bench::check_phase0() {
   phase0_checked_ = true;
 
   // R of the lock from the lanes, against the one the model decided
-  uint64_t lanes_read_point = lanes_.base() + static_cast<uint64_t>(earliest_skew_) + 4;
+  uint64_t lanes_read_point = lanes_.base() + static_cast<uint64_t>(earliest_skew_ + alignment_delay_);
   uint64_t model_read_point = model_.lock_read_point() + model_base_;
   if (model_read_point < lanes_read_point || (model_read_point - lanes_read_point) % 9 != 0)
     error("lock read point of the model in cycle " + std::to_string(model_read_point) +
@@ -408,7 +423,7 @@ void Bench::check_phase0() {
   int shown_from = -1;
   for (int distance = 0; distance <= 8; ++distance) {
     uint64_t crossing = current_crossing() + 2;
-    uint64_t a_cycle = lanes_.base() + 9 * crossing + static_cast<uint64_t>(earliest_skew_) + 8 + 4;
+    uint64_t a_cycle = lanes_.base() + 9 * crossing + static_cast<uint64_t>(earliest_skew_ + alignment_delay_) + 8;
     ApbSeen seen = apb_at(a_cycle + static_cast<uint64_t>(distance), DCT_REG_BCN, false);
     if (options_.verbose)
       note("BCN read with access A_n + " + std::to_string(distance) + ": " + std::to_string(seen.rdata) +
@@ -450,7 +465,7 @@ void Bench::check_irq() {
   bool monitor = !(apb_addr_ & 3u) && apb_addr_ >= DCT_REG_MON_STATUS && apb_addr_ < 0x0400u;
   if (!in_reset_ && apb_state_ == ApbState::kAccess && apb_write_ && monitor && cycle_ >= access + 3)
     expected = model_.irq_preview(apb_addr_, apb_data_, apb_strb_, access - model_base_);
-  bool seen = top_->irq;
+  bool seen = out_.irq;
   if (options_.verbose && (seen != irq_seen_ || expected != irq_expected_last_))
     note("irq " + std::to_string(seen) + ", model " + std::to_string(expected));
   irq_seen_ = seen;
@@ -474,6 +489,7 @@ int Bench::table_write_bank() const {
 // its bank is in flight is left to the model, which books the write at pready.
 void Bench::watch_repairs() {
   if (in_reset_) return;
+  select_srams();
   int writing = table_write_bank();
   bool write_back = model_.write_back_cycle();
   std::set<std::pair<int, int>> clean_now;
@@ -513,10 +529,10 @@ void Bench::sample_outputs() {
   }
   bool expect_valid = !frames.empty() && frames.front().cycle <= now;
 
-  bool valid0 = top_->out_valid & 1u;
-  bool valid1 = (top_->out_valid >> 1) & 1u;
-  uint64_t word0 = (uint64_t(top_->out_data[1]) << 32) | top_->out_data[0];
-  uint64_t word1 = (uint64_t(top_->out_data[3]) << 32) | top_->out_data[2];
+  bool valid0 = out_.out_valid & 1u;
+  bool valid1 = (out_.out_valid >> 1) & 1u;
+  uint64_t word0 = out_.out_data[0];
+  uint64_t word1 = out_.out_data[1];
 
   // Before the first clock edge the flops still hold their random initial values,
   // because reset is low from time zero and no falling edge triggers it.
@@ -626,10 +642,11 @@ void Bench::check_frame() {
     uint32_t bcn = (seen.lane0[0] >> 40) & 0xFFF;
     std::fprintf(dump_, "frame %u\n", bcn);
     int64_t crossing = -1;
-    if (lanes_.running() && collect_start_ >= lanes_.base() + earliest_skew_ + 84) {
-      int64_t estimate = static_cast<int64_t>((collect_start_ - lanes_.base() - earliest_skew_ - 84 + 4) / 9);
+    uint64_t first_frame = lanes_.base() + earliest_skew_ + alignment_delay_ + 8 + kLatency;
+    if (lanes_.running() && collect_start_ >= first_frame) {
+      int64_t estimate = static_cast<int64_t>((collect_start_ - first_frame + 4) / 9);
       for (int64_t k = std::max<int64_t>(0, estimate - 3); k <= estimate + 3; ++k) {
-        if (lanes_.base() + 9 * uint64_t(k) + earliest_skew_ + 84 == collect_start_) crossing = k;
+        if (first_frame + 9 * uint64_t(k) == collect_start_) crossing = k;
       }
     }
     const LaneDriver::Grid* grid = crossing >= 0 ? lanes_.grid_of(static_cast<uint64_t>(crossing)) : nullptr;
@@ -663,7 +680,7 @@ void Bench::check_frame() {
 void Bench::latency_check(uint64_t start, uint64_t header) {
   if (!lanes_.running()) return;
   uint32_t bcn = (header >> 40) & 0xFFF;
-  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + 4;
+  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + alignment_delay_;
   if (start < reference + kLatency) {
     error("output frame before its input could have arrived");
     return;
@@ -735,6 +752,7 @@ void Bench::load_shadow(const Config& config, int apb_rows) {
         int sram, index;
         model_.table_location(table, bank, row, sram, index);
         dct::Row codeword = model_.physical_row(sram, index);
+        select_srams();
         std::vector<uint32_t> words(8);
         for (int w = 0; w < 8; ++w) words[w] = static_cast<uint32_t>(codeword[w / 2] >> (32 * (w % 2)));
         if (!dct_sram_write_row(sram, index, words)) error("backdoor write refused by SRAM " + std::to_string(sram));
@@ -766,6 +784,13 @@ uint32_t Bench::wait_commit_result(uint64_t limit_crossings) {
   return 0xFF;
 }
 
+bool Bench::commit_start(uint32_t orbit) {
+  bool ue = false;
+  write(DCT_REG_COMMIT_CRC, model_.walk_crc(shadow_bank(), ue));
+  write(DCT_REG_COMMIT_ORBIT, orbit & 0xFFFFFF);
+  return write(DCT_REG_CFG_CTRL, DCT_CFG_CTRL_COMMIT);
+}
+
 uint32_t Bench::commit(int orbits_ahead, bool expect_ok) {
   int shadow = shadow_bank();
   bool ue = false;
@@ -790,11 +815,24 @@ void Bench::flip(int sram, int row, int bit) {
   if (options_.verbose)
     note("flip SRAM " + std::to_string(sram) + " row " + std::to_string(row) + " bit " + std::to_string(bit) +
          ", last phase 8 at " + std::to_string(model_.last_phase8() + model_base_));
+  select_srams();
   if (!dct_sram_flip_bit(sram, row, bit)) error("cannot flip SRAM " + std::to_string(sram));
   model_.flip(sram, row, bit);
 }
 
-int Bench::sram_bit(int sram, int row, int bit) { return dct_sram_peek_bit(sram, row, bit); }
+int Bench::sram_bit(int sram, int row, int bit) {
+  select_srams();
+  return dct_sram_peek_bit(sram, row, bit);
+}
+
+void Bench::select_srams() const { dct_sram_select_owner(chip_); }
+
+// out_valid as it stands after the last rising edge, which is what the next cycle presents
+bool Bench::out_valid_now() const {
+  PortsOut now;
+  hw_.get_outputs(chip_, now);
+  return now.out_valid != 0;
+}
 
 int Bench::finish() {
   std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
@@ -812,7 +850,7 @@ int Bench::finish() {
   }
   for (const auto& [kind, count] : error_kinds_) std::printf("error count %6d  %s\n", count, kind.c_str());
 #if VM_COVERAGE
-  if (!options_.coverage.empty()) context_->coveragep()->write(options_.coverage.c_str());
+  if (!options_.coverage.empty()) hw_.context().coveragep()->write(options_.coverage.c_str());
 #else
   if (!options_.coverage.empty()) error("+coverage given, but this testbench was built without coverage");
 #endif

@@ -15,9 +15,7 @@
 #include "dct_model.h"
 #include "dct_regs.h"
 #include "lane_driver.h"
-
-class VerilatedContext;
-class Vdct_top;
+#include "ports.h"
 
 namespace tb {
 
@@ -35,6 +33,9 @@ struct Options {
   bool verbose = false;
 };
 
+// Options from +name=value arguments
+Options parse_options(int argc, char** argv);
+
 // Tables and parameters as the testbench wrote them
 struct Config {
   std::vector<dct::Row> cal;  // data rows, 222 bits
@@ -50,11 +51,18 @@ struct ApbSeen {
 
 class Bench {
  public:
-  Bench(const Options& options, int argc, char** argv);
+  // chip is the dct_top of the hardware that this bench drives and checks
+  Bench(const Options& options, Hardware& hardware, int chip = 0);
   ~Bench();
 
-  // clock and time
+  // clock and time. A model with several chips steps them all together: its
+  // clock hook runs drive() of every bench, eval_low, sample(), eval_high and
+  // advance(), and step() of any bench calls the hook.
   void step();
+  void set_clock(std::function<void()> clock) { clock_ = std::move(clock); }
+  void drive();
+  void sample();
+  void advance();
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void run_crossings(uint64_t crossings) { run(9 * crossings); }
@@ -88,8 +96,18 @@ class Bench {
   // write and expect the response, counted as an error otherwise
   void expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what);
 
-  // lanes
+  // lanes, driven from the lane driver unless a source replaces it
   LaneDriver& lanes() { return lanes_; }
+  void set_lane_source(std::function<dct::LaneInputs(uint64_t cycle)> source) { lane_source_ = std::move(source); }
+  // Cycles from word 0 of the earliest lane of the lock window at the input
+  // ports to the alignment point, 4 with duplicated links
+  void set_alignment_delay(int cycles) { alignment_delay_ = cycles; }
+  int alignment_delay() const { return alignment_delay_; }
+  int earliest_skew() const { return earliest_skew_; }
+  // port values of the last cycle stepped
+  const PortsIn& ports_in() const { return in_; }
+  const PortsOut& ports_out() const { return out_; }
+  int chip() const { return chip_; }
   void start_traffic(uint32_t orbit_len, uint64_t delay = 20);
   bool wait_lock(uint64_t crossings = 200);
   // phase 0 of the design against the specification, from BCN reads
@@ -110,6 +128,8 @@ class Bench {
   int shadow_bank() const { return 1 - model_.active_bank(); }
   void load_shadow(const Config& config, int apb_rows);
   uint32_t commit(int orbits_ahead = 0, bool expect_ok = true);
+  // COMMIT_CRC, COMMIT_ORBIT and the COMMIT write, true when accepted
+  bool commit_start(uint32_t orbit);
   uint32_t status() { return read(DCT_REG_CFG_STATUS); }
   uint32_t wait_commit_result(uint64_t limit_crossings);
 
@@ -121,6 +141,9 @@ class Bench {
 
   // checking
   void error(const std::string& message);
+  // put in front of every message, to tell the chips of a board apart
+  void set_name(const std::string& name) { name_ = name; }
+  bool in_reset() const { return in_reset_; }
   void note(const std::string& message);
   int errors() const { return errors_; }
   uint64_t frames_compared() const { return compared_; }
@@ -161,9 +184,18 @@ class Bench {
   void track_lock();
   void check_lane_driver();
 
+  void select_srams() const;
+  bool out_valid_now() const;
+
   Options options_;
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vdct_top> top_;
+  Hardware& hw_;
+  int chip_;
+  PortsIn in_;
+  PortsOut out_;
+  std::function<void()> clock_;
+  std::function<dct::LaneInputs(uint64_t)> lane_source_;
+  int alignment_delay_ = 4;
+  std::string name_;
   int core_;
   bool egm_;
   bool tau_;

@@ -2,33 +2,108 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <memory>
 #include <string>
 
+#include "Vdct_top.h"
 #include "bench.h"
 #include "verilated.h"
 
 namespace tb {
 bool run_test(Bench& bench);
+
+namespace {
+
+// The exchange outputs, where the design has them
+template <typename Top>
+auto read_exchange(const Top& top, PortsOut& out, int) -> decltype(top.hx_valid, void()) {
+  out.hx_valid = static_cast<uint32_t>(top.hx_valid);
+  for (int j = 0; j < kMaxExchangeLanes && 2 * j + 1 < static_cast<int>(sizeof(top.hx_data) / 4); ++j)
+    out.hx_data[j] = (uint64_t(top.hx_data[2 * j + 1]) << 32) | top.hx_data[2 * j];
 }
+template <typename Top>
+void read_exchange(const Top&, PortsOut&, long) {}
+
+template <typename Top>
+constexpr auto exchange_ports(int) -> decltype(std::declval<Top>().hx_valid, bool()) {
+  return true;
+}
+template <typename Top>
+constexpr bool exchange_ports(long) {
+  return false;
+}
+
+class TopHardware : public Hardware {
+ public:
+  TopHardware(const Options& options, int argc, char** argv) : context_(new VerilatedContext) {
+    context_->commandArgs(argc, argv);
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
+    top_.reset(new Vdct_top(context_.get()));
+
+    // Assertions wake up after the first clock edges of the power-up reset. Before
+    // that the synchronized reset inside the block still holds its random value.
+    context_->assertOn(false);
+
+    // power-up: SRAMs register and fill at the first eval
+    top_->clk = 0;
+    set_inputs(0, PortsIn{});
+    top_->eval();
+  }
+  ~TopHardware() override { top_->final(); }
+
+  int chips() const override { return 1; }
+  void set_inputs(int, const PortsIn& in) override {
+    top_->rst_n = in.rst_n;
+    top_->lane_valid = in.lane_valid;
+    for (int l = 0; l < kLanes; ++l) {
+      top_->lane_data[2 * l] = static_cast<uint32_t>(in.lane_data[l]);
+      top_->lane_data[2 * l + 1] = static_cast<uint32_t>(in.lane_data[l] >> 32);
+    }
+    top_->psel = in.psel;
+    top_->penable = in.penable;
+    top_->paddr = in.paddr;
+    top_->pwrite = in.pwrite;
+    top_->pwdata = in.pwdata;
+    top_->pstrb = in.pstrb;
+    top_->pprot = in.pprot;
+  }
+  void get_outputs(int, PortsOut& out) const override {
+    out.out_valid = top_->out_valid;
+    out.out_data[0] = (uint64_t(top_->out_data[1]) << 32) | top_->out_data[0];
+    out.out_data[1] = (uint64_t(top_->out_data[3]) << 32) | top_->out_data[2];
+    out.pready = top_->pready;
+    out.prdata = top_->prdata;
+    out.pslverr = top_->pslverr;
+    out.irq = top_->irq;
+    read_exchange(*top_, out, 0);
+  }
+  void eval() override { top_->eval(); }
+  void eval_low() override {
+    top_->clk = 0;
+    top_->eval();
+  }
+  void eval_high() override {
+    top_->clk = 1;
+    context_->timeInc(1);
+    top_->eval();
+    context_->timeInc(1);
+  }
+  VerilatedContext& context() override { return *context_; }
+  bool has_exchange() const override { return exchange_ports<Vdct_top>(0); }
+
+ private:
+  static constexpr int kLanes = (TB_CORE + 8) * (TB_CORE + 8) / 16;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vdct_top> top_;
+};
+
+}  // namespace
+}  // namespace tb
 
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
-  tb::Options options;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    auto value = [&](const char* name) -> const char* {
-      std::string prefix = std::string("+") + name + "=";
-      return arg.rfind(prefix, 0) == 0 ? argv[i] + prefix.size() : nullptr;
-    };
-    if (const char* text = value("test")) options.test = text;
-    else if (const char* text = value("seed")) options.seed = std::strtoull(text, nullptr, 0);
-    else if (const char* text = value("crossings")) options.crossings = std::atoi(text);
-    else if (const char* text = value("dump")) options.dump = text;
-    else if (const char* text = value("coverage")) options.coverage = text;
-    else if (const char* text = value("trace")) options.trace = text;
-    else if (const char* text = value("max_cycles")) options.max_cycles = std::strtoull(text, nullptr, 0);
-    else if (arg == "+verbose") options.verbose = true;
-  }
+  tb::Options options = tb::parse_options(argc, argv);
   if (options.test.empty()) {
     std::printf("ERROR: no +test=NAME given\n");
     return 1;
@@ -36,7 +111,8 @@ int main(int argc, char** argv) {
   std::printf("%s seed %llu, CORE %d, EGM_EN %d\n", options.test.c_str(),
               static_cast<unsigned long long>(options.seed), TB_CORE, TB_EGM_EN);
 
-  tb::Bench bench(options, argc, argv);
+  tb::TopHardware hardware(options, argc, argv);
+  tb::Bench bench(options, hardware);
   if (!tb::run_test(bench)) return 1;
   return bench.finish();
 }
