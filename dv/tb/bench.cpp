@@ -170,6 +170,7 @@ void Bench::sample() {
   // model first, then the APB completion of this edge
   model_.cycle(inputs);
   track_lock();
+  if (hw_.has_exchange()) check_exchange();
   if (apb_state_ == ApbState::kAccess && out_.pready) {
     if (in_reset_) error("pready high during reset");
     apb_seen_.slverr = out_.pslverr;
@@ -455,6 +456,23 @@ void Bench::track_lock() {
     earliest_skew_ = earliest == 99 ? 0 : earliest;
   }
   was_locked_ = locked;
+}
+
+// Every exchange output word against the model, in every cycle
+void Bench::check_exchange() {
+  if (cycle_ == 0) return;
+  const dct::HxOutputs& expected = model_.hx_outputs();
+  for (int j = 0; j < model_.hx_lane_count(); ++j) {
+    bool valid = (out_.hx_valid >> j) & 1u;
+    bool wanted = (expected.valid >> j) & 1u;
+    if (valid != wanted || out_.hx_data[j] != expected.data[j]) {
+      ++exchange_mismatched_;
+      error("exchange output " + std::to_string(j) + ": valid " + std::to_string(valid) + " word " +
+            hex(out_.hx_data[j]) + ", the model expects valid " + std::to_string(wanted) + " word " +
+            hex(expected.data[j]));
+    }
+    ++exchange_compared_;
+  }
 }
 
 // The interrupt pin against the model, in every cycle the model can tell
@@ -836,6 +854,9 @@ bool Bench::out_valid_now() const {
 
 int Bench::finish() {
   std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
+  if (exchange_compared_)
+    std::printf("exchange output words compared %" PRIu64 ", mismatched %" PRIu64 "\n", exchange_compared_,
+                exchange_mismatched_);
   if (latency_frames_)
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);

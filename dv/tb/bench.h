@@ -176,6 +176,7 @@ class Bench {
  private:
   void sample_outputs();
   void check_irq();
+  void check_exchange();
   void watch_repairs();
   int table_write_bank() const;
   void write_trace();
@@ -231,6 +232,8 @@ class Bench {
   uint64_t collect_start_ = 0;
   uint64_t compared_ = 0;
   uint64_t mismatched_ = 0;
+  uint64_t exchange_compared_ = 0;
+  uint64_t exchange_mismatched_ = 0;
   uint64_t last_lane_bad_ = 0;
   uint64_t seen_configured_ = 0;
   uint64_t seen_energy_ = 0;
