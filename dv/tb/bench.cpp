@@ -170,7 +170,7 @@ void Bench::sample() {
   // model first, then the APB completion of this edge
   model_.cycle(inputs);
   track_lock();
-  if (hw_.has_exchange()) check_exchange();
+  check_exchange();
   if (apb_state_ == ApbState::kAccess && out_.pready) {
     if (in_reset_) error("pready high during reset");
     apb_seen_.slverr = out_.pslverr;
@@ -389,7 +389,7 @@ ApbSeen Bench::apb_at(uint64_t access, uint16_t addr, bool write, uint32_t data,
 }
 
 uint64_t Bench::crossing_phase0(uint64_t crossing) const {
-  return lanes_.base() + 9 * crossing + earliest_skew_ + alignment_delay_ + 8 + kPhase0AfterWord8;
+  return lanes_.base() + 9 * crossing + earliest_skew_ + lock_span_ + 8 + kPhase0AfterWord8;
 }
 
 void Bench::expect_write(uint16_t addr, uint32_t data, bool slverr, const std::string& what) {
@@ -415,7 +415,7 @@ void Bench::check_phase0() {
   phase0_checked_ = true;
 
   // R of the lock from the lanes, against the one the model decided
-  uint64_t lanes_read_point = lanes_.base() + static_cast<uint64_t>(earliest_skew_ + alignment_delay_);
+  uint64_t lanes_read_point = lanes_.base() + static_cast<uint64_t>(earliest_skew_ + lock_span_);
   uint64_t model_read_point = model_.lock_read_point() + model_base_;
   if (model_read_point < lanes_read_point || (model_read_point - lanes_read_point) % 9 != 0)
     error("lock read point of the model in cycle " + std::to_string(model_read_point) +
@@ -424,7 +424,7 @@ void Bench::check_phase0() {
   int shown_from = -1;
   for (int distance = 0; distance <= 8; ++distance) {
     uint64_t crossing = current_crossing() + 2;
-    uint64_t a_cycle = lanes_.base() + 9 * crossing + static_cast<uint64_t>(earliest_skew_ + alignment_delay_) + 8;
+    uint64_t a_cycle = lanes_.base() + 9 * crossing + static_cast<uint64_t>(earliest_skew_ + lock_span_) + 8;
     ApbSeen seen = apb_at(a_cycle + static_cast<uint64_t>(distance), DCT_REG_BCN, false);
     if (options_.verbose)
       note("BCN read with access A_n + " + std::to_string(distance) + ": " + std::to_string(seen.rdata) +
@@ -450,29 +450,46 @@ void Bench::track_lock() {
     // the lane crossing of H + 8, the last cycle of the lock collection
     uint64_t last = model_.lock_cycle() - 3;
     uint64_t crossing = last > lanes_.base() ? (last - lanes_.base()) / 9 : 0;
+    // in exchange mode a core lane reaches its deskew input K cycles after the port
+    int delay = model_.lock_core_delay();
     for (int l = 0; l < lanes_.lanes(); ++l) {
-      if ((aligned >> l) & 1u) earliest = std::min(earliest, lanes_.skew_at(l, crossing));
+      int skew = lanes_.skew_at(l, crossing) + (model_.core_lane(l) ? delay : 0);
+      if ((aligned >> l) & 1u) earliest = std::min(earliest, skew);
     }
     earliest_skew_ = earliest == 99 ? 0 : earliest;
+    lock_span_ = model_.lock_span();
   }
   was_locked_ = locked;
 }
 
-// Every exchange output word against the model, in every cycle
+// Exchange outputs, every cycle
+
+bool Bench::has_hx_ports() const { return hw_.has_exchange(); }
+
 void Bench::check_exchange() {
+  if (!hw_.has_exchange()) return;
+  int outputs = model_.hx_lane_count();
+  hx_seen_.valid = out_.hx_valid;
+  for (int j = 0; j < dct::kMaxHxLanes; ++j) hx_seen_.data[j] = j < outputs ? out_.hx_data[j] : 0;
+  // the flops hold their random initial values before the first edge
   if (cycle_ == 0) return;
+  ++hx_compared_;
   const dct::HxOutputs& expected = model_.hx_outputs();
-  for (int j = 0; j < model_.hx_lane_count(); ++j) {
-    bool valid = (out_.hx_valid >> j) & 1u;
-    bool wanted = (expected.valid >> j) & 1u;
-    if (valid != wanted || out_.hx_data[j] != expected.data[j]) {
-      ++exchange_mismatched_;
-      error("exchange output " + std::to_string(j) + ": valid " + std::to_string(valid) + " word " +
-            hex(out_.hx_data[j]) + ", the model expects valid " + std::to_string(wanted) + " word " +
-            hex(expected.data[j]));
-    }
-    ++exchange_compared_;
+  hx_valid_compared_ += static_cast<uint64_t>(__builtin_popcount(expected.valid));
+  uint32_t all = (1u << outputs) - 1;
+  if ((hx_seen_.valid & ~all) != 0) error("hx_valid bits past the exchange outputs set");
+  bool same = true;
+  for (int j = 0; j < outputs; ++j) {
+    bool valid = (hx_seen_.valid >> j) & 1u;
+    bool want = (expected.valid >> j) & 1u;
+    if (valid == want && hx_seen_.data[j] == expected.data[j]) continue;
+    same = false;
+    char text[200];
+    std::snprintf(text, sizeof text, "exchange output %d in model cycle %" PRIu64 ": expected valid %d data %s, seen valid %d data %s",
+                  j, cycle_ - model_base_, want, hex(expected.data[j]).c_str(), valid, hex(hx_seen_.data[j]).c_str());
+    error(text);
   }
+  if (!same) ++hx_mismatched_;
 }
 
 // The interrupt pin against the model, in every cycle the model can tell
@@ -660,7 +677,7 @@ void Bench::check_frame() {
     uint32_t bcn = (seen.lane0[0] >> 40) & 0xFFF;
     std::fprintf(dump_, "frame %u\n", bcn);
     int64_t crossing = -1;
-    uint64_t first_frame = lanes_.base() + earliest_skew_ + alignment_delay_ + 8 + kLatency;
+    uint64_t first_frame = lanes_.base() + earliest_skew_ + lock_span_ + 8 + kLatency;
     if (lanes_.running() && collect_start_ >= first_frame) {
       int64_t estimate = static_cast<int64_t>((collect_start_ - first_frame + 4) / 9);
       for (int64_t k = std::max<int64_t>(0, estimate - 3); k <= estimate + 3; ++k) {
@@ -692,13 +709,13 @@ void Bench::check_frame() {
   }
 }
 
-// Latency is measured from the lanes' own schedule: the earliest lane of the lock
-// window sends word 8 of crossing k in cycle base + 9k + skew + 8, and the
-// alignment point is 4 cycles later.
+// Latency is measured from the lanes' own schedule: the earliest deskew input of
+// the lock window has word 8 of crossing k in cycle base + 9k + skew + 8, and the
+// alignment point is S cycles later.
 void Bench::latency_check(uint64_t start, uint64_t header) {
   if (!lanes_.running()) return;
   uint32_t bcn = (header >> 40) & 0xFFF;
-  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + alignment_delay_;
+  uint64_t reference = lanes_.base() + earliest_skew_ + 8 + lock_span_;
   if (start < reference + kLatency) {
     error("output frame before its input could have arrived");
     return;
@@ -854,13 +871,14 @@ bool Bench::out_valid_now() const {
 
 int Bench::finish() {
   std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
-  if (exchange_compared_)
-    std::printf("exchange output words compared %" PRIu64 ", mismatched %" PRIu64 "\n", exchange_compared_,
-                exchange_mismatched_);
+  std::printf("exchange cycles compared %" PRIu64 " (%" PRIu64 " words with valid high), mismatched %" PRIu64 "\n",
+              hx_compared_, hx_valid_compared_, hx_mismatched_);
   if (latency_frames_)
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);
   if (compared_ == 0) error("no output frame was compared");
+  if (!has_hx_ports()) error("dct_top has no exchange outputs, so none was compared");
+  else if (hx_valid_compared_ == 0) error("no exchange output word with valid high was compared");
   if (!model_.spy_problem().empty()) error("model: " + model_.spy_problem());
   if (!model_.model_problem().empty()) error("model: " + model_.model_problem());
   if (!model_.frames().empty()) {

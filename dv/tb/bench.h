@@ -99,11 +99,10 @@ class Bench {
   // lanes, driven from the lane driver unless a source replaces it
   LaneDriver& lanes() { return lanes_; }
   void set_lane_source(std::function<dct::LaneInputs(uint64_t cycle)> source) { lane_source_ = std::move(source); }
-  // Cycles from word 0 of the earliest lane of the lock window at the input
-  // ports to the alignment point, 4 with duplicated links
-  void set_alignment_delay(int cycles) { alignment_delay_ = cycles; }
-  int alignment_delay() const { return alignment_delay_; }
+  // Earliest deskew input of the lock window, in lane driver skew, and S of the
+  // lock: word 0 of crossing k is at the alignment point in base + 9k + both
   int earliest_skew() const { return earliest_skew_; }
+  int lock_span() const { return lock_span_; }
   // port values of the last cycle stepped
   const PortsIn& ports_in() const { return in_; }
   const PortsOut& ports_out() const { return out_; }
@@ -144,6 +143,12 @@ class Bench {
   // put in front of every message, to tell the chips of a board apart
   void set_name(const std::string& name) { name_ = name; }
   bool in_reset() const { return in_reset_; }
+  // exchange output words compared with the model, all and those with valid high
+  uint64_t hx_compared() const { return hx_compared_; }
+  uint64_t hx_valid_compared() const { return hx_valid_compared_; }
+  // exchange outputs as sampled in the last cycle
+  const dct::HxOutputs& hx_seen() const { return hx_seen_; }
+  bool has_hx_ports() const;
   void note(const std::string& message);
   int errors() const { return errors_; }
   uint64_t frames_compared() const { return compared_; }
@@ -195,7 +200,6 @@ class Bench {
   PortsOut out_;
   std::function<void()> clock_;
   std::function<dct::LaneInputs(uint64_t)> lane_source_;
-  int alignment_delay_ = 4;
   std::string name_;
   int core_;
   bool egm_;
@@ -232,8 +236,10 @@ class Bench {
   uint64_t collect_start_ = 0;
   uint64_t compared_ = 0;
   uint64_t mismatched_ = 0;
-  uint64_t exchange_compared_ = 0;
-  uint64_t exchange_mismatched_ = 0;
+  uint64_t hx_compared_ = 0;
+  uint64_t hx_valid_compared_ = 0;
+  uint64_t hx_mismatched_ = 0;
+  dct::HxOutputs hx_seen_{};
   uint64_t last_lane_bad_ = 0;
   uint64_t seen_configured_ = 0;
   uint64_t seen_energy_ = 0;
@@ -250,7 +256,9 @@ class Bench {
   bool compare_model_ = true;
   bool first_access_ = false;
   bool check_register_timing_ = false;
+  // earliest deskew input of the lock window, in lane driver skew, and S of the lock
   int earliest_skew_ = 0;
+  int lock_span_ = 4;
   std::function<void()> edge_hook_;
   // watched rows that held their clean codeword after the last edge
   std::set<std::pair<int, int>> watched_clean_;
