@@ -2098,6 +2098,73 @@ of the RTL, each of the four arms was changed in turn to return group 2, and
 arm selects. These faults are not part of ``make mutants`` and cannot be
 repeated from the repository.
 
+Board of six chips
+------------------
+
+The board testbench in ``dv/board`` checks the halo exchange between chips.
+``dct_board_top`` (test-only) holds six ``dct_top`` at CORE 8, three in a phi
+ring by two in eta, on one clock, each with its own reset, lanes and APB port.
+The C++ harness runs one bench of the top-level testbench per chip, with its
+own model fed from the chip's actual port inputs, so every output frame, APB
+response and exchange output word of every chip is compared as in the
+top-level tests. It also plays the board. The detector is one map of 16 eta
+by 24 phi core towers per crossing (random towers, a few saturated ones in
+about every third crossing), and each chip gets the 4 core lanes of its part
+of it. The halo lanes beyond the eta edge are masked, and every other halo
+lane is wired to the neighbour's exchange output of the opposite direction at
+the same position along the side, through a hop of HOP or HOP + 1 cycles
+chosen per lane by the test. With duplicated links the harness feeds all 16
+lanes of every chip from the map instead.
+
+Besides its model, every frame of every chip is compared, by crossing and BCN,
+with the model run on the chip's grid cut from the map with the eta-edge lanes
+masked, leaving out only the crossings that a test disturbs on purpose. The
+skew and hop entries run the same map with duplicated links first and compare
+every frame of the exchange run with that run's frame of the same crossing
+(all of the header but the orbit count, and words 1 to 7).
+
+Each entry has a short form in ``dv/tests.list``, which CI runs, and a long
+form in ``dv/board/long.list``, which ``make board-long`` runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - What it does
+   * - ``board_dup_skew0``, ``board_dup_skew_full``
+     - Duplicated links, detector skews all 0, or 0 to 4 with lanes at taps 0
+       and 4 on every chip
+   * - ``board_exchange_skew0``, ``board_exchange_skew_full``
+     - Exchange at HOP 10 with hops of 10 and 11, detector skews 0, or 0 to 4
+       with a halo lane at hop 11 from a skew-4 source, so that every chip
+       locks with taps 0 and 5. Each against the duplicated-links run
+   * - ``board_hop_small``, ``board_hop_large``
+     - Full skews with HOP 0 and 23 (the long forms add 1, 2, 20 and 30) and
+       hops of h and h + 1, against the duplicated-links run
+   * - ``board_neighbour_reset``
+     - One chip reset alone for 24 crossings in mid-traffic. Its neighbours
+       show its lanes bad with zero towers for the whole reset and, with no
+       register write, every lane good again from the first BCN 0 crossing
+       whose headers it forwards after its release
+   * - ``board_hop_corrupt``
+     - A single bit of one word flipped on six hops, each flagged by the
+       receiving chip alone for that crossing
+   * - ``board_tx_en``
+     - TX_EN of one direction cleared for 20 crossings and set again, with
+       the receiver's lanes on that side bad and then relocked at a BCN 0
+       crossing
+   * - ``board_rx_en_wrong``
+     - RX_EN of one chip without phi+, with lane ID errors on its two phi+
+       lanes only, and then right again
+   * - ``board_h2_masked``, ``board_h2_forced``
+     - Design review case H2. Every chip locks while one neighbour is held in
+       reset, with its lanes masked or with FORCE_LOCK, the chips at detector
+       offset 3 and the neighbour at 0. After its release and the unmask its
+       halo is aligned from the next BCN 0 crossing on every chip
+   * - ``board_commit_traffic``
+     - Commits on one chip at a time under traffic while its neighbours run
+
 Running a test
 --------------
 

@@ -411,6 +411,14 @@ uint32_t Board::hx_ctrl(int chip) const {
 
 void Board::write_exchange(int chip, uint32_t value) { benches_[chip]->write(dct::kRegHxCtrl, value); }
 
+uint64_t Board::write_mid_crossing(int chip, uint16_t addr, uint32_t value) {
+  tb::Bench& bench = *benches_[chip];
+  uint64_t access = bench.cycle() + 2;
+  while (tb::phase_of(bench, access) != 4) ++access;
+  if (bench.apb_at(access, addr, true, value).slverr) bench.error("write refused at 0x" + tb::hex(addr).substr(12));
+  return access;
+}
+
 void Board::bring_up(uint32_t orbit_len) {
   if (mode_ == Mode::kExchange && !exchange_ports()) error("the design has no exchange outputs");
   orbit_len_ = orbit_len;
@@ -444,22 +452,18 @@ void Board::release(int chip) {
     bool sent = source >= 0 && (direction < 0 || mode_ == Mode::kDuplicated);
     bench.lanes().set_window(lane, sent ? 0 : UINT64_MAX, UINT64_MAX);
     if (source < 0) continue;
-    // A halo lane's skew is its source's, and in exchange mode the offset
-    // of its hop against the core lane delay
+    // A halo lane's skew is its source's, and in exchange mode it reaches the
+    // ports HX_DELAY and its hop later, which the bench needs for the timing
+    // of the lock window
     int skew = direction < 0 ? skew_[chip][lane] : skew_[source][source_lane(lane)];
-    if (direction >= 0 && mode_ == Mode::kExchange) skew += link_hop_[chip][lane] - hop_;
+    if (direction >= 0 && mode_ == Mode::kExchange) skew += dct::kHxDelay + link_hop_[chip][lane];
     bench.lanes().set_skew(lane, skew);
   }
-  bench.set_alignment_delay(mode_ == Mode::kExchange ? kExchangeAlignment + hop_ : 4);
 }
 
 uint64_t Board::arrival(int chip, int lane, uint64_t k) const {
   const tb::LaneDriver& lanes = benches_[chip]->lanes();
-  int direction = lane_direction(lane);
-  if (direction < 0 || mode_ == Mode::kDuplicated) return lanes.base() + 9 * k + static_cast<uint64_t>(lanes.skew(lane));
-  int source = neighbour(chip, direction);
-  return lanes.base() + 9 * k + static_cast<uint64_t>(skew_[source][source_lane(lane)] + dct::kHxDelay) +
-         static_cast<uint64_t>(link_hop_[chip][lane]);
+  return lanes.base() + 9 * k + static_cast<uint64_t>(lanes.skew(lane));
 }
 
 uint64_t Board::configure(uint64_t target) {
@@ -494,8 +498,7 @@ uint64_t Board::configure(uint64_t target) {
 
 int64_t Board::crossing_of_frame(int chip, uint64_t start) const {
   tb::Bench& bench = *benches_[chip];
-  uint64_t first =
-      bench.lanes().base() + static_cast<uint64_t>(bench.earliest_skew() + bench.alignment_delay()) + 8 + 72;
+  uint64_t first = bench.lanes().base() + static_cast<uint64_t>(bench.earliest_skew() + bench.lock_span()) + 8 + 72;
   if (start < first || (start - first) % 9) return -1;
   return static_cast<int64_t>((start - first) / 9);
 }

@@ -26,9 +26,6 @@ constexpr int kChips = kEtaChips * kPhiChips;
 constexpr int kMapEta = kEtaChips * kCore;
 constexpr int kMapPhi = kPhiChips * kCore;
 constexpr int kHopHistory = 64;
-// exchange mode: the core lanes are delayed by HX_DELAY + HOP, and the read
-// point is the window's first word plus 5
-constexpr int kExchangeAlignment = dct::kHxDelay + dct::kSpanExchange;
 
 // Geometry, written from the interface specification: directions in the bit
 // order of HX_CTRL, each naming the side where the neighbour sits
@@ -116,6 +113,9 @@ class Board {
   // HX_CTRL value of a chip in this mode
   uint32_t hx_ctrl(int chip) const;
   void write_exchange(int chip, uint32_t value);
+  // A write with its access cycle in phase 4 of the chip, away from the phase 8
+  // in which LANE_MASK and RX_EN are taken for a crossing, returning that cycle
+  uint64_t write_mid_crossing(int chip, uint16_t addr, uint32_t value);
   // Random tables on every chip, committed together at the orbit of a crossing
   // with BCN 0 (by default the first one 28 crossings on), which it returns
   uint64_t configure(uint64_t target = 0);

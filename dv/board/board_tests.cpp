@@ -1,6 +1,7 @@
 // Board tests, each run in its short form from the test list and its long form
 // with more crossings by make board-long
 
+#include <algorithm>
 #include <memory>
 #include <random>
 #include <string>
@@ -32,8 +33,9 @@ struct Setup {
 int crossings(const tb::Options& options, int fallback) { return options.crossings > 0 ? options.crossings : fallback; }
 
 std::unique_ptr<Board> start(const tb::Options& options, int argc, char** argv, const Setup& setup,
-                             uint64_t* commit = nullptr) {
+                             uint64_t* commit = nullptr, const FrameLog* reference = nullptr) {
   std::unique_ptr<Board> board(new Board(options, argc, argv, setup.mode));
+  board->compare_with(reference);
   std::mt19937_64 rng(options.seed * 0x5851F42D4C957F2Dull + 7);
   board->set_hop(setup.hop);
   for (int c = 0; c < kChips; ++c) {
@@ -50,6 +52,20 @@ std::unique_ptr<Board> start(const tb::Options& options, int argc, char** argv, 
     }
   }
   board->bring_up(kOrbitLength);
+  // with full skews every chip locks with lanes at taps 0 and S, by the model
+  for (int c = 0; c < kChips && setup.skews == Skews::kFull; ++c) {
+    const dct::DctModel& model = board->chip(c).model();
+    int low = 99;
+    int high = -1;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      if (!((model.lane_aligned() >> lane) & 1u)) continue;
+      low = std::min(low, model.lane_tap(lane));
+      high = std::max(high, model.lane_tap(lane));
+    }
+    if (low != 0 || high != model.lock_span())
+      board->error("chip " + std::to_string(c) + " locked with taps " + std::to_string(low) + " to " +
+                   std::to_string(high) + ", not the whole window");
+  }
   uint64_t target = board->configure(commit ? *commit : 0);
   if (commit) *commit = target;
   return board;
@@ -71,8 +87,7 @@ int exchange_against_duplicated(const tb::Options& options, int argc, char** arg
     failed |= board->finish(options.test + " (duplicated links)");
   }
   setup.mode = Mode::kExchange;
-  std::unique_ptr<Board> board = start(options, argc, argv, setup, &commit);
-  board->compare_with(&reference);
+  std::unique_ptr<Board> board = start(options, argc, argv, setup, &commit, &reference);
   board->run_crossings(static_cast<uint64_t>(length));
   failed |= board->finish(options.test);
   return failed;
@@ -83,7 +98,7 @@ int exchange_against_duplicated(const tb::Options& options, int argc, char** arg
 BoardRegistration duplicated_zero("board_dup_skew0", [](const tb::Options& options, int argc, char** argv) {
   Setup setup;
   std::unique_ptr<Board> board = start(options, argc, argv, setup);
-  board->run_crossings(static_cast<uint64_t>(crossings(options, 40)));
+  board->run_crossings(static_cast<uint64_t>(crossings(options, 120)));
   return board->finish(options.test);
 });
 
@@ -91,7 +106,7 @@ BoardRegistration duplicated_full("board_dup_skew_full", [](const tb::Options& o
   Setup setup;
   setup.skews = Skews::kFull;
   std::unique_ptr<Board> board = start(options, argc, argv, setup);
-  board->run_crossings(static_cast<uint64_t>(crossings(options, 40)));
+  board->run_crossings(static_cast<uint64_t>(crossings(options, 120)));
   return board->finish(options.test);
 });
 
@@ -107,7 +122,7 @@ BoardRegistration exchange_zero("board_exchange_skew0", [](const tb::Options& op
   Setup setup;
   setup.hop = 10;
   setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 30));
+  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
 });
 
 BoardRegistration exchange_full("board_exchange_skew_full", [](const tb::Options& options, int argc, char** argv) {
@@ -115,7 +130,7 @@ BoardRegistration exchange_full("board_exchange_skew_full", [](const tb::Options
   setup.skews = Skews::kFull;
   setup.hop = 10;
   setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 30));
+  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
 });
 
 BoardRegistration hop_small("board_hop_small", [](const tb::Options& options, int argc, char** argv) {
@@ -123,7 +138,7 @@ BoardRegistration hop_small("board_hop_small", [](const tb::Options& options, in
   setup.skews = Skews::kFull;
   setup.hop = hop_from(options, 0, 2);
   setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 30));
+  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
 });
 
 BoardRegistration hop_large("board_hop_large", [](const tb::Options& options, int argc, char** argv) {
@@ -131,7 +146,7 @@ BoardRegistration hop_large("board_hop_large", [](const tb::Options& options, in
   setup.skews = Skews::kFull;
   setup.hop = hop_from(options, 20, 30);
   setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 30));
+  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
 });
 
 Setup exchange_setup() {
@@ -152,13 +167,20 @@ uint64_t lanes_from(int chip, int source) {
   return lanes;
 }
 
-// The first crossing with BCN 0 whose header reaches every lane of the chip after a cycle
-uint64_t next_bc0(Board& board, int chip, uint64_t after) {
+// The first crossing with BCN 0 whose header reaches every lane of the chip
+// after a cycle and, on the lanes fed by a source chip, left the source's ports
+// in a cycle from which it forwards again
+uint64_t next_bc0(Board& board, int chip, uint64_t after, int source = -1, uint64_t forwarded = 0) {
   uint64_t k = board.crossing_now();
   for (;; ++k) {
     if (board.chip(chip).lanes().bcn(k) != 0) continue;
     bool later = true;
-    for (int lane = 0; lane < kLanes; ++lane) later = later && board.arrival(chip, lane, k) > after;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      uint64_t arrival = board.arrival(chip, lane, k);
+      later = later && arrival > after;
+      if (!core_lane(lane) && neighbour(chip, lane_direction(lane)) == source)
+        later = later && arrival - dct::kHxDelay - static_cast<uint64_t>(board.link_hop(chip, lane)) >= forwarded;
+    }
     if (later) return k;
   }
 }
@@ -198,9 +220,13 @@ BoardRegistration neighbour_reset("board_neighbour_reset", [](const tb::Options&
   uint64_t released = board->cycle();
   board->release(kReset);
 
-  // Forwarded words are back 4 cycles after the release, so the lanes relock at
-  // the first BCN 0 crossing whose headers arrive after that
-  uint64_t relock = next_bc0(*board, 0, released + 4);
+  // Port words from cycle 2 after the release are forwarded, so each chip
+  // relocks the lanes at the first BCN 0 crossing whose headers left the reset
+  // chip from then on
+  uint64_t relock = 0;
+  for (int c = 0; c < kChips; ++c) {
+    if (c != kReset) relock = std::max(relock, next_bc0(*board, c, released, kReset, released + 2));
+  }
   for (int c = 0; c < kChips; ++c) {
     board->undisturb(c);
     board->disturb(c, reset_at - 1, relock);
@@ -229,7 +255,7 @@ BoardRegistration hop_corrupt("board_hop_corrupt", [](const tb::Options& options
   Setup setup = exchange_setup();
   std::unique_ptr<Board> board = start(options, argc, argv, setup);
   std::mt19937_64 rng(options.seed * 31 + 5);
-  int hits = crossings(options, 3);
+  int hits = crossings(options, 6);
   std::vector<std::tuple<int, int, uint64_t>> corrupted;
   for (int i = 0; i < hits; ++i) {
     int chip = static_cast<int>(rng() % kChips);
@@ -269,15 +295,15 @@ BoardRegistration tx_enable("board_tx_en", [](const tb::Options& options, int ar
     if (lane_direction(lane) == opposite(kDirection)) cut |= uint64_t{1} << lane;
   }
   uint64_t from = board->crossing_now();
-  board->disturb(receiver, from, UINT64_MAX);
+  board->disturb(receiver, from - 1, UINT64_MAX);
   board->write_exchange(kSender, board->hx_ctrl(kSender) & ~(1u << kDirection));
   int off = crossings(options, 20);
   board->run_crossings(static_cast<uint64_t>(off));
   uint64_t on_cycle = board->cycle();
   board->write_exchange(kSender, board->hx_ctrl(kSender));
-  uint64_t relock = next_bc0(*board, receiver, on_cycle + 4);
+  uint64_t relock = next_bc0(*board, receiver, on_cycle, kSender, on_cycle);
   board->undisturb(receiver);
-  board->disturb(receiver, from, relock);
+  board->disturb(receiver, from - 1, relock);
   board->run(board->chip(0).lanes().base() + 9 * (relock + 16) - board->cycle());
   expect_lane_bad(*board, receiver, from + 3, from + static_cast<uint64_t>(off) - 2, board->mask(receiver) | cut, 0,
                   "TX_EN of the sender's eta+ clear");
@@ -295,19 +321,20 @@ BoardRegistration rx_enable("board_rx_en_wrong", [](const tb::Options& options, 
   for (int lane = 0; lane < kLanes; ++lane) {
     if (lane_direction(lane) == kDirection) wrong |= uint64_t{1} << lane;
   }
+  // The frames in flight, up to about three crossings before the one being
+  // sent, already take the new RX_EN
   uint64_t from = board->crossing_now();
-  board->disturb(kChip, from, UINT64_MAX);
-  board->write_exchange(kChip, board->hx_ctrl(kChip) & ~(1u << (8 + kDirection)));
+  board->disturb(kChip, from - 4, UINT64_MAX);
+  board->write_mid_crossing(kChip, dct::kRegHxCtrl, board->hx_ctrl(kChip) & ~(1u << (8 + kDirection)));
   int length = crossings(options, 12);
   board->run_crossings(static_cast<uint64_t>(length));
-  expect_lane_bad(*board, kChip, from + 2, from + static_cast<uint64_t>(length) - 2, board->mask(kChip) | wrong, 0,
-                  "RX_EN without phi+");
-  uint64_t restored = board->cycle();
-  board->write_exchange(kChip, board->hx_ctrl(kChip));
-  uint64_t relock = next_bc0(*board, kChip, restored + 4);
+  uint64_t restored = board->write_mid_crossing(kChip, dct::kRegHxCtrl, board->hx_ctrl(kChip));
+  uint64_t relock = next_bc0(*board, kChip, restored + 18);
   board->undisturb(kChip);
-  board->disturb(kChip, from, relock);
+  board->disturb(kChip, from - 4, relock);
   board->run(board->chip(0).lanes().base() + 9 * (relock + 14) - board->cycle());
+  expect_lane_bad(*board, kChip, from + 1, from + static_cast<uint64_t>(length) - 3, board->mask(kChip) | wrong, 0,
+                  "RX_EN without phi+");
   expect_lane_bad(*board, kChip, relock + 1, relock + 12, board->mask(kChip), 0, "RX_EN right again");
   return board->finish(options.test);
 });
@@ -317,7 +344,6 @@ BoardRegistration rx_enable("board_rx_en_wrong", [](const tb::Options& options, 
 // B's release and the unmask, B's halo is aligned from the next BCN 0 crossing.
 int late_neighbour(const tb::Options& options, int argc, char** argv, bool forced) {
   constexpr int kLate = 0;
-  constexpr int kWatched = 1;
   std::unique_ptr<Board> board(new Board(options, argc, argv, Mode::kExchange));
   board->set_hop(12);
   for (int c = 0; c < kChips; ++c) {
@@ -341,18 +367,23 @@ int late_neighbour(const tb::Options& options, int argc, char** argv, bool force
   for (int c = 0; c < kChips; ++c) {
     if (c == kLate) continue;
     board->mask_extra(c, 0);
-    if (!forced) board->chip(c).write(DCT_REG_LANE_MASK_LO, static_cast<uint32_t>(board->mask(c)));
+    if (!forced) board->write_mid_crossing(c, DCT_REG_LANE_MASK_LO, static_cast<uint32_t>(board->mask(c)));
   }
-  uint64_t relock = next_bc0(*board, kWatched, std::max(released + 4, board->cycle()));
+  uint64_t relock = 0;
+  for (int c = 0; c < kChips; ++c) {
+    if (c != kLate) relock = std::max(relock, next_bc0(*board, c, board->cycle(), kLate, released + 2));
+  }
   for (int c = 0; c < kChips; ++c) {
     if (c == kLate) continue;
     board->undisturb(c);
     board->disturb(c, 0, relock);
   }
-  board->run(board->chip(0).lanes().base() + 9 * (relock + 16) - board->cycle());
+  int after = crossings(options, 30);
+  board->run(board->chip(0).lanes().base() + 9 * (relock + static_cast<uint64_t>(after) + 2) - board->cycle());
   for (int c = 0; c < kChips; ++c) {
     if (c == kLate) continue;
-    expect_lane_bad(*board, c, relock + 1, relock + 14, board->mask(c), 0, "the late neighbour's halo");
+    expect_lane_bad(*board, c, relock + 1, relock + static_cast<uint64_t>(after), board->mask(c), 0,
+                    "the late neighbour's halo");
     uint32_t aligned = board->chip(c).read(DCT_REG_LANE_ALIGNED_LO);
     uint64_t from = lanes_from(c, kLate);
     if ((aligned & from) != from)
@@ -376,7 +407,7 @@ BoardRegistration late_forced("board_h2_forced", [](const tb::Options& options, 
 BoardRegistration commit_traffic("board_commit_traffic", [](const tb::Options& options, int argc, char** argv) {
   Setup setup = exchange_setup();
   std::unique_ptr<Board> board = start(options, argc, argv, setup);
-  int commits = crossings(options, 2);
+  int commits = crossings(options, 3);
   std::mt19937_64 rng(options.seed * 17 + 3);
   for (int i = 0; i < commits; ++i) {
     tb::Bench& chip = board->chip(static_cast<int>(rng() % kChips));

@@ -1,11 +1,13 @@
 // Test-only board of CORE 8 chips on one clock. Each chip keeps its own reset,
-// lanes and APB port, and the harness wires the exchange links between them.
+// lanes and APB port, and the harness wires the exchange links between them
+// with their hop delays.
 module dct_board_top
   import dct_pkg::*;
 #(
     parameter  int CHIPS = 6,
     localparam int CORE  = 8,
-    localparam int LANES = lane_count(CORE)
+    localparam int LANES = lane_count(CORE),
+    localparam int HX_LANES = hx_lanes(CORE)
 ) (
     input logic clk,
     input logic [CHIPS-1:0] rst_n,
@@ -17,6 +19,10 @@ module dct_board_top
     // Global trigger lanes
     output logic [CHIPS-1:0][OUT_LANES-1:0] out_valid,
     output logic [CHIPS-1:0][OUT_LANES-1:0][LANE_WORD_W-1:0] out_data,
+
+    // Exchange outputs, wired to the neighbours by the harness
+    output logic [CHIPS-1:0][HX_LANES-1:0] hx_valid,
+    output logic [CHIPS-1:0][HX_LANES-1:0][LANE_WORD_W-1:0] hx_data,
 
     // APB4
     input logic [CHIPS-1:0][APB_ADDR_W-1:0] paddr,
@@ -43,6 +49,8 @@ module dct_board_top
         .lane_data(lane_data[chip]),
         .out_valid(out_valid[chip]),
         .out_data(out_data[chip]),
+        .hx_valid(hx_valid[chip]),
+        .hx_data(hx_data[chip]),
         .paddr(paddr[chip]),
         .psel(psel[chip]),
         .penable(penable[chip]),
