@@ -10,6 +10,7 @@
 #include "Vdct_board_top.h"
 #include "commit_timing.h"
 #include "dct_sram_dpi.h"
+#include "model_hardware.h"
 #include "stimulus.h"
 #include "verilated.h"
 
@@ -210,38 +211,11 @@ uint64_t get(const VlWide<N>& port, int lsb, int width) {
   return value;
 }
 
-template <typename Top>
-auto read_exchange(const Top& top, int chip, tb::PortsOut& out, int) -> decltype(top.hx_valid, void()) {
-  out.hx_valid = static_cast<uint32_t>(get(top.hx_valid, kHxLanes * chip, kHxLanes));
-  for (int j = 0; j < kHxLanes; ++j) out.hx_data[j] = get(top.hx_data, 64 * (kHxLanes * chip + j), 64);
-}
-template <typename Top>
-void read_exchange(const Top&, int, tb::PortsOut&, long) {}
-
-template <typename Top>
-constexpr auto exchange_ports(int) -> decltype(std::declval<Top>().hx_valid, bool()) {
-  return true;
-}
-template <typename Top>
-constexpr bool exchange_ports(long) {
-  return false;
-}
-
 }  // namespace
 
-class BoardHardware : public tb::Hardware {
+class BoardHardware : public tb::ModelHardware<Vdct_board_top> {
  public:
-  BoardHardware(const tb::Options& options, int argc, char** argv) : context_(new VerilatedContext) {
-    context_->commandArgs(argc, argv);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
-    top_.reset(new Vdct_board_top(context_.get()));
-    context_->assertOn(false);
-    top_->clk = 0;
-    for (int chip = 0; chip < kChips; ++chip) set_inputs(chip, tb::PortsIn{});
-    top_->eval();
-  }
-  ~BoardHardware() override { top_->final(); }
+  BoardHardware(const tb::Options& options, int argc, char** argv) : ModelHardware(options, argc, argv) { power_up(); }
 
   int chips() const override { return kChips; }
   void set_inputs(int chip, const tb::PortsIn& in) override {
@@ -264,25 +238,10 @@ class BoardHardware : public tb::Hardware {
     out.prdata = static_cast<uint32_t>(get(top_->prdata, 32 * chip, 32));
     out.pslverr = get(top_->pslverr, chip, 1);
     out.irq = get(top_->irq, chip, 1);
-    read_exchange(*top_, chip, out, 0);
+    out.hx_valid = static_cast<uint32_t>(get(top_->hx_valid, kHxLanes * chip, kHxLanes));
+    for (int j = 0; j < kHxLanes; ++j) out.hx_data[j] = get(top_->hx_data, 64 * (kHxLanes * chip + j), 64);
   }
-  void eval() override { top_->eval(); }
-  void eval_low() override {
-    top_->clk = 0;
-    top_->eval();
-  }
-  void eval_high() override {
-    top_->clk = 1;
-    context_->timeInc(1);
-    top_->eval();
-    context_->timeInc(1);
-  }
-  VerilatedContext& context() override { return *context_; }
-  bool has_exchange() const override { return exchange_ports<Vdct_board_top>(0); }
-
- private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vdct_board_top> top_;
+  bool has_exchange() const override { return true; }
 };
 
 // Board
@@ -336,8 +295,6 @@ Board::Board(const tb::Options& options, int argc, char** argv, Mode mode)
 }
 
 Board::~Board() = default;
-
-bool Board::exchange_ports() const { return hardware_->has_exchange(); }
 
 void Board::error(const std::string& message) {
   ++errors_;
@@ -420,7 +377,6 @@ uint64_t Board::write_mid_crossing(int chip, uint16_t addr, uint32_t value) {
 }
 
 void Board::bring_up(uint32_t orbit_len) {
-  if (mode_ == Mode::kExchange && !exchange_ports()) error("the design has no exchange outputs");
   orbit_len_ = orbit_len;
   for (auto& bench : benches_) {
     bench->lanes().stop();

@@ -79,7 +79,6 @@ class Board {
   tb::Bench& chip(int c) { return *benches_[c]; }
   Mode mode() const { return mode_; }
   TowerMap& map() { return map_; }
-  bool exchange_ports() const;
   void step();
   void run(uint64_t cycles);
   void run_crossings(uint64_t crossings) { run(9 * crossings); }

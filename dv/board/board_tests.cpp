@@ -118,35 +118,28 @@ int hop_from(const tb::Options& options, int low, int high) {
   return low + static_cast<int>(options.seed % static_cast<uint64_t>(high - low + 1));
 }
 
-BoardRegistration exchange_zero("board_exchange_skew0", [](const tb::Options& options, int argc, char** argv) {
+int exchange_entry(const tb::Options& options, int argc, char** argv, Skews skews, int hop) {
   Setup setup;
-  setup.hop = 10;
+  setup.skews = skews;
+  setup.hop = hop;
   setup.spread = true;
   return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
+}
+
+BoardRegistration exchange_zero("board_exchange_skew0", [](const tb::Options& options, int argc, char** argv) {
+  return exchange_entry(options, argc, argv, Skews::kZero, 10);
 });
 
 BoardRegistration exchange_full("board_exchange_skew_full", [](const tb::Options& options, int argc, char** argv) {
-  Setup setup;
-  setup.skews = Skews::kFull;
-  setup.hop = 10;
-  setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
+  return exchange_entry(options, argc, argv, Skews::kFull, 10);
 });
 
 BoardRegistration hop_small("board_hop_small", [](const tb::Options& options, int argc, char** argv) {
-  Setup setup;
-  setup.skews = Skews::kFull;
-  setup.hop = hop_from(options, 0, 2);
-  setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
+  return exchange_entry(options, argc, argv, Skews::kFull, hop_from(options, 0, 2));
 });
 
 BoardRegistration hop_large("board_hop_large", [](const tb::Options& options, int argc, char** argv) {
-  Setup setup;
-  setup.skews = Skews::kFull;
-  setup.hop = hop_from(options, 20, 30);
-  setup.spread = true;
-  return exchange_against_duplicated(options, argc, argv, setup, crossings(options, 80));
+  return exchange_entry(options, argc, argv, Skews::kFull, hop_from(options, 20, 30));
 });
 
 Setup exchange_setup() {

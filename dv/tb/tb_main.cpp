@@ -7,6 +7,7 @@
 
 #include "Vdct_top.h"
 #include "bench.h"
+#include "model_hardware.h"
 #include "verilated.h"
 
 namespace tb {
@@ -33,24 +34,9 @@ constexpr bool exchange_ports(long) {
   return false;
 }
 
-class TopHardware : public Hardware {
+class TopHardware : public ModelHardware<Vdct_top> {
  public:
-  TopHardware(const Options& options, int argc, char** argv) : context_(new VerilatedContext) {
-    context_->commandArgs(argc, argv);
-    context_->randReset(2);
-    context_->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
-    top_.reset(new Vdct_top(context_.get()));
-
-    // Assertions wake up after the first clock edges of the power-up reset. Before
-    // that the synchronized reset inside the block still holds its random value.
-    context_->assertOn(false);
-
-    // power-up: SRAMs register and fill at the first eval
-    top_->clk = 0;
-    set_inputs(0, PortsIn{});
-    top_->eval();
-  }
-  ~TopHardware() override { top_->final(); }
+  TopHardware(const Options& options, int argc, char** argv) : ModelHardware(options, argc, argv) { power_up(); }
 
   int chips() const override { return 1; }
   void set_inputs(int, const PortsIn& in) override {
@@ -78,24 +64,10 @@ class TopHardware : public Hardware {
     out.irq = top_->irq;
     read_exchange(*top_, out, 0);
   }
-  void eval() override { top_->eval(); }
-  void eval_low() override {
-    top_->clk = 0;
-    top_->eval();
-  }
-  void eval_high() override {
-    top_->clk = 1;
-    context_->timeInc(1);
-    top_->eval();
-    context_->timeInc(1);
-  }
-  VerilatedContext& context() override { return *context_; }
   bool has_exchange() const override { return exchange_ports<Vdct_top>(0); }
 
  private:
   static constexpr int kLanes = (TB_CORE + 8) * (TB_CORE + 8) / 16;
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vdct_top> top_;
 };
 
 }  // namespace
