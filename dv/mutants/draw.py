@@ -166,10 +166,14 @@ def candidates(code, continued):
 
 
 def statement_start(tokens):
-    """Index of the first token after an end, else, assign or if (...) prefix."""
+    """Index of the first token after an end, else, assign, case label or if (...) prefix."""
     index = 0
     while index < len(tokens) and tokens[index][1] in ("end", "else", "assign"):
         index += 1
+    # A case item label, such as "TARGET_X: value_q <= ..."
+    if (index + 1 < len(tokens) and re.fullmatch(r"[A-Za-z_]\w*", tokens[index][1])
+            and tokens[index + 1][1] == ":"):
+        index += 2
     if index < len(tokens) and tokens[index][1] == "if":
         depth = 0
         for close in range(index + 1, len(tokens)):
