@@ -8,6 +8,11 @@ highest jets and e/gamma candidates and the 4 highest taus, and sends two 64-bit
 output lanes exactly 72 cycles after a crossing's last input word. It runs on one 360 MHz clock, nine cycles
 per 40 MHz bunch crossing, and is written in SystemVerilog.
 
+Ten chips tile the calorimeter. A chip forwards the lanes of its core
+perimeter on 20 exchange outputs, so its neighbours can take their halo from
+it instead of from duplicated detector links. The chip picks the alignment
+mode at each lock from the HX_CTRL register.
+
 The calibration and jet tables sit in single-port SRAM protected by a
 Reed-Solomon code over GF(2^8) with Hamming-protected single bits between the
 symbols. Every table has an active and a shadow bank. Software edits the
@@ -17,12 +22,14 @@ its configuration.
 
 Release 1.0 is not signed off on layout. Every feature below is built and
 tested, and the known issues hold no missing feature, data corruption or hang,
-but `make pnr` has passed only 31 of its 38 layout units.
+but `make pnr` has passed only LAYOUT_COUNT of its 39 layout units.
 
 ## Block diagram
 
 ```
  lane_valid/lane_data x36
+        |
+        +-----> hx_valid/hx_data x20 (dct_lnk_hx, 2 cycles)
         |
    +---------+  tower frame   +---------+  calibrated rows  +---------+  64 slots  +---------+
    | dct_lnk |--------------->| dct_cal |--------+--------->| dct_egm |----------->|         |
@@ -42,8 +49,11 @@ but `make pnr` has passed only 31 of its 38 layout units.
       ^ paddr/pwdata/...
 ```
 
+dct_lnk_hx, inside dct_lnk, repeats the perimeter core lanes from the input
+ports to `hx_valid`/`hx_data` two cycles later and, in exchange mode, delays
+the core lanes by 2 + HOP cycles in a two-port RAM ahead of the deskew.
 dct_spy taps the aligned input and both output lanes, and dct_mon counts the
-events of every unit and drives `irq`. Neither is drawn.
+events of every unit and drives `irq`. None of them is drawn.
 
 ## Features
 
@@ -51,6 +61,15 @@ events of every unit and drives `irq`. Neither is drawn.
   deskew of up to 4 words at a fixed read point, lock only when every unmasked
   lane is in the window (or on FORCE_LOCK), single-lane relock, loss of
   alignment after 3 bad frames, lane masking and zero substitution.
+- Halo exchange: 20 exchange outputs (12 at `CORE=8`) forward the perimeter
+  core lanes word for word two cycles after the ports, per direction enabled
+  by HX_CTRL.TX_EN, independent of lock, mask and checks. With RX_EN set the
+  halo lanes of that direction expect the source lane's ID, and the aligner
+  locks in exchange mode: the core lanes pass a delay of 2 + HOP cycles (up
+  to 33), the lock window is 6 offsets and the read point the window's first
+  word plus 5. On duplicated links nothing changes (window 5, read point plus
+  4, output at E + 76). Deskew taps 0 to 10, so a lane absent at the lock
+  joins up to S words before the anchor at the next BCN 0 crossing.
 - Per-tower pedestal, gain and threshold for both layers, with saturated
   inputs kept saturated.
 - e/gamma clusters from 3 x 3 local maxima with the asymmetric tie rule, H/E
@@ -91,7 +110,7 @@ events of every unit and drives `irq`. Neither is drawn.
 | `rtl/` | RTL, one module per file. `dct_full.f` and `dct_lite.f` list the full build and the build without e/gamma and spy, and `check/` holds the bound checkers with their lists `dct_check.f` and `dct_check_lite.f`. The build without the tau finder (notau) uses the full lists with `TAU_EN=0`. Lint waivers are in `lint/`. |
 | `doc/` | `interface.rst` (ports, frames, registers and rules), `microarchitecture.rst`, `physical_design.rst`, `design_review.rst`, `test_plan.rst` and `protocol_model.rst` |
 | `sw/` | `dct_regs.h`, the register header |
-| `dv/` | reference model (`model/`), top-level harness (`tb/`), unit testbenches (`unit/`), Python checks (`py/`), formal proofs (`formal/`), mutants (`mutants/`), coverage exclusions (`coverage/`), netlist test (`netlist/`), test runner (`scripts/`), test list (`tests.list`) and test inputs (`tests/cases/`) |
+| `dv/` | reference model (`model/`), top-level harness (`tb/`), six-chip board harness (`board/`), unit testbenches (`unit/`), Python checks (`py/`), formal proofs (`formal/`), mutants (`mutants/`), coverage exclusions (`coverage/`), netlist test (`netlist/`), test runner (`scripts/`), test list (`tests.list`) and test inputs (`tests/cases/`) |
 | `syn/` | elaboration check, synthesis (`synth/`) and layout (`pnr/`) |
 | `.ci/run` | the CI script |
 
@@ -120,7 +139,8 @@ written again with `python3 dv/scripts/run_tests.py dv/tests.list --jobs 2
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full, the lite and the notau build |
 | `make elab` | Yosys reads the three builds and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | every unit and top-level test in `dv/tests.list`, the top-level tests writing coverage data |
+| `make test` | every unit, top-level and board test in `dv/tests.list`, the top-level tests writing coverage data. The 13 `board_*` entries are short forms of the board tests |
+| `make board-long` | the long forms of the board tests in `dv/board/long.list` (outside CI) |
 | `make coverage` | merges and reports the line, branch and cover point coverage that the top-level tests of `make test` wrote on the full, lite, CORE 8 and notau builds |
 | `make formal` | SymbiYosys proofs of the row codec, the bank swap, the bank tag in the units after dct_cal and the alignment lock |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (`MUTANT_IDS` picks rows). A baseline takes the pass of its test from `make test` when no source file has changed since that run began |
