@@ -1,14 +1,13 @@
 # Lock of dct_lnk_align at two and three lanes in both alignment modes, skews 0 to S,
 # free mask, resync, FORCE_LOCK, bank clear and drain, and the relock at BCN 0 of
 # aligner, timing and lanes together, where a lane absent at the lock joins at
-# taps up to 2S. Every proof is unbounded. The lock proofs run PDR: ABC ORs the
-# assertions into one output first, so pdr proves them together instead of
-# time-slicing between them, and CTG handling (-c) keeps its clauses short. The
-# join proofs carry lemmas that make them 4-step inductive, so k-induction closes
-# them in seconds where PDR had not converged after 15 minutes. They cut the frame
-# verdict of every lane free, so any run of bad frames is covered and the lane
-# data paths drop out. join_reach uses an orbit of 4 crossings to keep the cover
-# traces short, and the proofs use ORBIT_LEN_MIN.
+# taps up to 2S. Every proof is unbounded, by k-induction on harnesses whose lemmas
+# make them inductive. The lock lemmas tie every collection stage to the cycles
+# since the orbit start, so a depth of 16 covers a whole lock and the proofs close
+# in seconds where PDR took many minutes. The join proofs are 4-step inductive.
+# They cut the frame verdict of every lane free, so any run of bad frames is
+# covered and the lane data paths drop out. join_reach uses an orbit of 4
+# crossings to keep the cover traces short, and the proofs use ORBIT_LEN_MIN.
 [tasks]
 two_lanes
 three_lanes
@@ -19,7 +18,9 @@ join_reach
 
 [options]
 two_lanes: mode prove
+two_lanes: depth 16
 three_lanes: mode prove
+three_lanes: depth 16
 reach: mode cover
 reach: depth 20
 join_two_lanes: mode prove
@@ -30,8 +31,8 @@ join_reach: mode cover
 join_reach: depth 64
 
 [engines]
-two_lanes: abc orpos; pdr -c
-three_lanes: abc orpos; pdr -c
+two_lanes: smtbmc yices
+three_lanes: smtbmc yices
 reach: smtbmc yices
 join_two_lanes: smtbmc yices
 join_three_lanes: smtbmc yices

@@ -197,6 +197,57 @@ module dct_lnk_align_fv
     end
   end
 
+  // Lemmas that make the lock proofs inductive, proved with them. Out of reset
+  // the setting holds the mode of RX_EN. Every stage of a collection, and a
+  // pending lock, is as far from the orbit start as its own age plus at most S,
+  // and an orbit start of the last S cycles holds off the next one. A depth of
+  // 16 then covers a whole lock.
+  always_comb begin
+    if (rst_n && fv_started) begin
+      if (fv_out_of_reset_q) begin
+        assert (align_lnk_exchange == fv_exchange);
+      end
+
+      if (u_align.collecting_q) begin
+        assert (u_align.offset_q != '0 && int'(u_align.offset_q) < WORDS_PER_XING);
+        assert (fv_gap_q >= GAP_W'(u_align.offset_q)
+                && fv_gap_q <= GAP_W'(u_align.offset_q) + GAP_W'(SPAN_MAX));
+        for (int lane = 0; lane < LANES; lane++) begin
+          assert ((u_align.hits_q[lane] & (u_align.hits_q[lane] - 1'b1)) == '0);
+          assert ((u_align.hits_q[lane] >> u_align.offset_q) == '0);
+        end
+      end else begin
+        assert (u_align.offset_q == '0);
+      end
+      if (u_align.collect_done_q) begin
+        assert (fv_gap_q >= GAP_W'(WORDS_PER_XING)
+                && fv_gap_q <= GAP_W'(WORDS_PER_XING + SPAN_MAX));
+      end
+      if (u_align.event_valid_q) begin
+        assert (fv_gap_q >= GAP_W'(WORDS_PER_XING + 1)
+                && fv_gap_q <= GAP_W'(WORDS_PER_XING + 1 + SPAN_MAX));
+      end
+      if (u_align.decide_valid_q) begin
+        assert (fv_gap_q >= GAP_W'(WORDS_PER_XING + 2)
+                && fv_gap_q <= GAP_W'(WORDS_PER_XING + 2 + SPAN_MAX));
+      end
+
+      if (fv_pending_q) begin
+        assert (fv_age_q != '0 && fv_age_q <= AGE_W'(LOCK_CYCLE + 1));
+        assert (fv_gap_q >= GAP_W'(fv_age_q) && fv_gap_q <= GAP_W'(fv_age_q) + GAP_W'(SPAN_MAX));
+      end
+    end
+
+    if (fv_started) begin
+      assert (fv_gap_q != '0 && fv_gap_q <= GAP_W'(ORBIT_GAP));
+      for (int age = 1; age <= SPAN_MAX; age++) begin
+        if (fv_orbit_history_q[age]) begin
+          assert (fv_gap_q == GAP_W'(age));
+        end
+      end
+    end
+  end
+
   // A lock with every lane at a different skew is reachable
   always_comb begin
     if (rst_n && fv_pending_q && fv_age_q == AGE_W'(LOCK_CYCLE) && align_lane_lock) begin
