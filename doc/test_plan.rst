@@ -2217,11 +2217,16 @@ Cover points
 ------------
 
 ``make coverage`` reports every cover property of ``rtl/check/dct_cover.sv``
-(bound into dct_top) and ``rtl/check/dct_spy_cover.sv`` (bound into dct_spy,
-so only in the full and CORE 8 builds) as hit or missed, merged over the four
-testbench builds. A missed point fails the target. The points of the spy and
-the monitor are listed below with the test that must reach them. The earlier
-points of ``dct_cover.sv`` name their tests in the file.
+(bound into dct_top), ``rtl/check/dct_spy_cover.sv`` (bound into dct_spy,
+so only in the full and CORE 8 builds), ``rtl/check/dct_tau_cover.sv``,
+``rtl/check/dct_lnk_cover.sv`` (bound into dct_lnk) and
+``rtl/check/dct_lnk_lane_cover.sv`` (bound into every dct_lnk_lane, so a point
+counts over the lanes) as hit or missed, merged over the four testbench
+builds. A missed point fails the target. The points of the spy, the monitor
+and the halo exchange are listed below with the test that must reach them.
+The earlier points of ``dct_cover.sv`` name their tests in the file. The board
+testbench is built without coverage, so every exchange point names a
+single-chip test, which reaches it on the CORE 8 and on the full build.
 
 .. list-table::
    :header-rows: 1
@@ -2323,6 +2328,35 @@ points of ``dct_cover.sv`` name their tests in the file.
        ``c_mon_playback_done``, ``c_mon_playback_error``
      - each spy event reaching the monitor status (full and CORE 8 builds)
      - ``top_spy_capture_register``, ``top_spy_replay``, ``top_spy_no_bcn``
+   * - ``c_lock_duplicated``, ``c_lock_exchange``
+     - LOCKED rising with the lock on duplicated links (RX_EN zero at the
+       lock) and in exchange mode
+     - ``top_hx_duplicated_latency``, ``top_hx_latency``
+   * - ``c_tx_eta_plus``, ``c_tx_eta_minus``, ``c_tx_phi_plus``,
+       ``c_tx_phi_minus``, ``c_tx_eta_plus_phi_plus``,
+       ``c_tx_eta_minus_phi_plus``, ``c_tx_eta_plus_phi_minus``,
+       ``c_tx_eta_minus_phi_minus``
+     - an exchange output of each direction with valid high while the
+       direction's TX_EN bit was set in the cycle before
+     - ``top_hx_tx_en``
+   * - ``c_rx_eta_plus``, ``c_rx_eta_minus``, ``c_rx_phi_plus``,
+       ``c_rx_phi_minus``, ``c_rx_eta_plus_phi_plus``,
+       ``c_rx_eta_minus_phi_plus``, ``c_rx_eta_plus_phi_minus``,
+       ``c_rx_eta_minus_phi_minus``
+     - a good frame, checked against the source's lane ID, on an aligned halo
+       lane of each direction with its RX_EN bit set
+     - ``top_hx_latency``
+   * - ``c_join_earliest_tap_duplicated``, ``c_join_earliest_tap_exchange``
+     - a lane that is not aligned taking tap 2S at a BCN 0 relock, in each
+       mode (tap 8 and tap 10)
+     - ``top_hx_join``
+   * - ``c_hop_late_aligned``
+     - a halo lane of a direction with RX_EN set aligned at tap 0 by an
+       exchange-mode lock, which is the window's offset 5 from its first
+       lane. The detector lanes lie within 4 words of each other and a link of
+       latency h delivers a halo lane at its source's detector offset, so only
+       a link of latency ``h + 1`` reaches this offset
+     - ``top_hx_latency`` (the full window)
 
 Counter saturation has no cover point. The saturating update of
 dct_mon_counter is counted as a branch by the ``top_saturate_clear_*`` tests,

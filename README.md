@@ -142,9 +142,11 @@ point is counted at the start of every statement block and at each arm of
 `if`, `else if`, `else` and `case`, and the taken and not-taken points of an
 `if` without `else` are reported as branches. A point counts as hit when any
 instance in any build reached it. Every cover property of
-`rtl/check/dct_cover.sv`, `rtl/check/dct_tau_cover.sv` and
-`rtl/check/dct_spy_cover.sv` names the test plan
-case that must reach it, and a missed one fails the target. Every exclusion is
+`rtl/check/dct_cover.sv`, `rtl/check/dct_tau_cover.sv`,
+`rtl/check/dct_spy_cover.sv`, `rtl/check/dct_lnk_cover.sv` and
+`rtl/check/dct_lnk_lane_cover.sv` names the test plan
+case that must reach it, and a missed one fails the target. The board
+testbench is built without coverage, so its entries add no data. Every exclusion is
 listed with its reason in `dv/coverage/exclusions.tsv`, and an excluded
 function or arm fails the target when one of its points is hit or its code is
 gone. The test plan (Cover points) gives the details.
