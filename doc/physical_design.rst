@@ -22,9 +22,8 @@ The ports get delays of 0.834 ns (max) and 0 (min). ``make synth-lite`` does
 the same for the lite build.
 
 The figures below come from ``make synth`` with ``SYNTH_CORES=2``, run from
-scratch on the RTL of commit 4b0a79f, which took an hour on a shared machine.
-The later RTL changes of dct_cal and dct_sum only take the same schedule
-constants from dct_pkg by name. The area includes the macros. A unit's slack
+scratch on the RTL of commit f558494, the first with the halo exchange, which
+took 1 h 12 min and 6.1 GB on a shared machine. The area includes the macros. A unit's slack
 is the worst over its endpoints in the assembled design, so its worst path may
 start in another unit. The lite build was last synthesized before the tau
 finder (1,265,285 cells, +692 ps with ``make synth-lite`` on commit 3946c93)
@@ -40,29 +39,29 @@ and has not been run again.
      - Area (um2)
      - Worst setup slack (ps)
    * - dct_lnk
-     - 203,318
-     - 34,633
-     -
-     - 28,758
-     - +1247
+     - 290,376
+     - 51,044
+     - 17 fakeregfile_64x64
+     - 45,048
+     - +258
    * - dct_cal
      - 233,498
      - 12,799
      -
      - 27,858
-     - +1466
+     - +1558
    * - dct_egm
-     - 224,002
+     - 225,668
      - 14,658
      -
-     - 26,910
-     - +1610
+     - 27,087
+     - +1601
    * - dct_tau
-     - 188,547
-     - 10,074
+     - 125,380
+     - 8,898
      -
-     - 22,265
-     - +1556
+     - 15,387
+     - +1376
    * - dct_jet
      - 328,992
      - 30,642
@@ -74,7 +73,7 @@ and has not been run again.
      - 7,097
      -
      - 19,378
-     - +1555
+     - +1553
    * - dct_srt
      - 69,453
      - 5,742
@@ -94,39 +93,47 @@ and has not been run again.
      - 93,537
      - +1257
    * - dct_cfg
-     - 6,344
-     - 658
+     - 6,796
+     - 678
      -
-     - 782
-     - +885
+     - 826
+     - +766
    * - dct_mon
      - 33,751
      - 3,599
      -
      - 4,237
-     - +1664
+     - +1668
    * - dct_spy
      - 65,052
      - 6,613
      - 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39
      - 89,383
-     - +1130
+     - +1401
    * - dct_top, full build
-     - 1,783,362
-     - 154,374
-     - 71
-     - 365,049
-     - +885
+     - 1,809,371
+     - 169,629
+     - 88
+     - 374,683
+     - +258
 
-No endpoint fails setup, and the worst hold slack is +16 ps with an ideal
-clock. The top level itself holds only the reset synchronizer (5 cells), and
-its output ports have +1741 ps. The worst path (+885 ps) starts at the APB
-address input, which uses 834 ps of the period as its input delay, and runs
-through the register decode of dct_cfg into the result register of
-dct_cfg_swap. The tau finder's worst path (+1556 ps) runs from the step index
-through the row store's window mux into the 7-high column sums.
+No endpoint fails setup. The worst path (+258 ps) runs from the mode flop of
+the link's exchange setting through the choice of the next hop into the read
+address of the 17 delay-line macros, which the RAM needs a cycle ahead. Before
+the exchange the worst path was the APB address into dct_cfg_swap (+885 ps on
+commit 4b0a79f, +766 ps now). dct_lnk grew by 87,058 cells and 16,411 flops
+with the exchange, most of them the six deskew stages that every lane gained
+(taps 0 to 10). The smaller dct_tau comes from its one datapath per 2 x 2
+block.
 
-OpenSTA reports 13,440 pins that break slew or capacitance limits. Most of
+The worst hold slack is -34 ps with an ideal clock, where it was +16 ps before
+the exchange. The report names no hold path. The write ports of the delay-line
+macros have a hold time of 50 ps and take the lane words straight from the
+input ports, whose minimum delay is 0, so that path is the likely one (see the
+known issues). The top level itself holds only the reset synchronizer (5
+cells).
+
+OpenSTA reports 16,092 pins that break slew or capacitance limits. Most of
 them are set and reset pins on the reset net, which synthesis does not buffer,
 so we leave these to the layout.
 
@@ -223,8 +230,9 @@ These targets run part of the flow:
 Results
 ~~~~~~~
 
-31 of the 38 layout units pass, dct_spy stopped in clock tree synthesis in
-both of its runs, and 6 have no finished layout. No other unit has failed its
+32 of the 39 layout units pass. dct_spy stopped in clock tree synthesis in
+both of its runs, ``dct_lnk_hx`` misses hold at the fast corner by 3.6 ps in
+its first run, and 5 have no finished layout. No other unit has failed its
 check. The figures come from ``make pnr-<unit>`` and ``make
 pnr-check``. The cells are counted after synthesis by ``make
 pnr-synth-<unit>``. Time and memory are those of the layout after
@@ -237,7 +245,12 @@ first release, ``dct_tau_glue`` and ``dct_tau_store_first`` from commit
 from commit 133af72, ``dct_jet_strip_row``, ``dct_tau_store_last``,
 ``dct_tau_cand`` and ``dct_tau_column`` from commit e1b2e0d, and
 ``dct_jet_strip_tower``, ``dct_cal_glue``, ``dct_sum_glue`` and dct_mon
-from commit 0eaccca. Later changes to the modules of these units are named
+from commit 0eaccca, dct_srt from commit f01e9fc, and ``dct_lnk_lane0``,
+``dct_lnk_align`` and ``dct_lnk_hx`` from commit f558494, which has the halo
+exchange. ``dct_lnk_timing`` did not change with the exchange. ``dct_lnk_store``
+changed only in the names of its sizes, and ``dct_lnk_glue``, the own logic
+of dct_lnk, got the choice between the delayed and the direct core lane words
+and has not been laid out since. Later changes to the modules of these units are named
 widths, the slot collection that dct_egm and dct_tau now share, the output
 header struct moved into dct_pkg and, at CORE 16 only, the shared rows of the
 tau column sums. Yosys proved each changed module equivalent to the one laid
@@ -281,6 +294,14 @@ which gives the same netlist, and continued from the first run's placement
 (``make pnr-layout-dct_spy``), because the change touched only clock tree
 synthesis, so its time is that of clock tree synthesis alone.
 
+``dct_lnk_hx`` routes with 0 DRC and meets setup at both corners, but misses
+hold at BC by 3.6 ps on the path from a ``lane_data`` input into the write
+data of a delay-line macro, a buffer and a wire with the port's 20 ps minimum
+input delay against the macro's 50 ps hold time. The delay line writes the
+port words without a register, so that its shortest delay never reads the
+row being written. The fix we expect to make is a register ahead of the write
+port, with a register path for hop 0, and then one more run.
+
 .. list-table::
    :header-rows: 1
 
@@ -296,26 +317,26 @@ synthesis, so its time is that of clock tree synthesis alone.
      - Peak memory (GB)
      - Result
    * - ``dct_lnk_lane0``
-     - 3,917
-     - +666.3
-     - +909.5
-     - +23.7
-     - +20.5
+     - 6,038
+     - +553.5
+     - +858.8
+     - +28.9
+     - +19.0
      - 0
      - 0
-     - 21 min
-     - 2.0
+     - 30 min
+     - 2.6
      - pass
    * - ``dct_lnk_align``
-     - 3,069
-     - +980.6
-     - +1052.0
-     - +36.5
-     - +22.1
+     - 3,346
+     - +431.2
+     - +813.4
+     - +15.3
+     - +14.4
      - 0
      - 0
-     - 21 min
-     - 1.7
+     - 17 min
+     - 1.8
      - pass
    * - ``dct_lnk_timing``
      - 697
@@ -328,6 +349,17 @@ synthesis, so its time is that of clock tree synthesis alone.
      - 16 min
      - 1.2
      - pass
+   * - ``dct_lnk_hx``
+     - 3,348
+     - +1117.8
+     - +1560.4
+     - +17.7
+     - -3.6
+     - 0
+     - 0
+     - 40 min
+     - 3.1
+     - failed, hold at BC from ``lane_data`` into the write port of a delay-line macro
    * - ``dct_lnk_store``
      - 26,229
      -
@@ -681,16 +713,16 @@ synthesis, so its time is that of clock tree synthesis alone.
      - 5.2
      - pass
    * - ``dct_srt``
-     - 37,866
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - 15,915
+     - +817.7
+     - +1440.9
+     - +27.2
+     - +20.5
+     - 0
+     - 0
+     - 1 h 04 min
+     - 5.4
+     - pass
    * - ``dct_mon``
      - 24,313
      - +371.7
@@ -723,7 +755,10 @@ to global placement (``make pnr-place-<unit>``). The slack in the table is the
 flow's estimate from that placement, without a route. The detailed router of
 ``dct_jet_glue`` had 10.9 GB two minutes into its first iteration (10% done),
 against 9.5 GB at the peak of ``dct_sum_glue``, and was stopped to keep the
-memory for a test run. ``dct_lnk_store`` has not been placed on its own.
+memory for a test run. The router of ``dct_mem_glue`` reached 17.1 GB 70% through
+its first iteration, with 925 violations left, after 24 minutes (peak
+17.9 GB), and was stopped because the machine had 3 GB left for the other
+jobs. ``dct_lnk_store`` has not been placed on its own.
 
 .. list-table::
    :header-rows: 1

@@ -22,7 +22,7 @@ its configuration.
 
 Release 1.0 is not signed off on layout. Every feature below is built and
 tested, and the known issues hold no missing feature, data corruption or hang,
-but `make pnr` has passed only LAYOUT_COUNT of its 39 layout units.
+but `make pnr` has passed only 32 of its 39 layout units.
 
 ## Block diagram
 
@@ -189,13 +189,13 @@ gone. The test plan (Cover points) gives the details.
 | Codec: single and adjacent double upsets corrected, two-symbol errors detected | proved at a reduced row width | decoding proved by k-induction on an 8-slot row (5 data and 3 check symbols), at depth 4 and at depth 3 for the two-symbol detection. Encoding and the narrow write proved without a bound (ABC BDD collapse, then pdr) on the full 28-slot, 256-bit row: the encoder's row is a codeword carrying its data, and a narrow write over a codeword equals a fresh encode of the merged data | `make formal` (`formal-codec`) |
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0, and the read request that dct_cal registers a cycle ahead equals the one the live phase gives (run on commit 7d738f2) | `make formal` (`formal-swap`) |
 | Bank tag through the units after dct_cal | proved at a small size | proved without a bound (abc pdr) at CORE 8 for each of dct_egm, dct_tau, dct_jet and dct_sum behind dct_cal, with a free active bank and free parameters: 16 stages run exactly in their cycles of the crossing schedule and select the parameters and JET bank of the crossing's tag, and the sums carry the MET result of the crossing's own rows (run on commit 13fbcb9). The same stages run as bound assertions in the top-level tests of every build that has the unit | `make formal` (`formal-tag`) |
-| Alignment lock within a bound | proved | lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to 4, without a bound (abc pdr) | `make formal` (`formal-align`) |
+| Alignment lock within a bound | proved | in both alignment modes, lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to S, free mask, resync, FORCE_LOCK and drain, and at the BCN 0 relock every unmasked lane takes its tap in 0 to 2S, a lane absent at the lock joining at tap 2S included, all without a bound (k-induction with lemmas) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 173 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 188 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 99 s and 96 s). A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 36 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder and one for its list in the sorter), 18 control and 18 datapath. Clean-clone `.ci/run` on commit 85db0b6: 32 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (933 of 937 points), branches 99.8% (946 of 948), 97 of 97 cover points hit, over the 170 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 85db0b6, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
-| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 31 of the 38 layout units pass, 7 have no finished layout and none failed its check. Over the 31 the smallest setup slack is +251.8 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +5.5 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. Per unit in Physical design, Layout | `make pnr` |
-| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed with SRAM models that drive X after a cycle without a read: 370 output frames, 246 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 07 min and 7.4 GB. This ran on the RTL of the first release (commit 83d42d8), before the tau finder | `make netlist-test` |
-| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +885 ps, 0 failing endpoints, hold +16 ps (ideal clock), every unit of the full build with the tau finder (1,783,362 cells, dct_tau 188,547 with +1556 ps) on the RTL of commit 4b0a79f. The lite build was last timed before the tau finder (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
+| Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 32 of the 39 layout units pass. `dct_spy` stopped in clock tree synthesis in both of its runs, `dct_lnk_hx` misses hold at BC by 3.6 ps in its first run, and 5 have no finished layout. Over the 32 the smallest setup slack is +251.8 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +5.5 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. `dct_lnk_lane0` and `dct_lnk_align` pass again with the halo exchange. Per unit in Physical design, Layout | `make pnr` |
+| Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed on the RTL with the tau finder (commit f01e9fc), with SRAM models that drive X after a cycle without a read: 3,883 cycles, 394 output frames, 253 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model with latency 72 on every frame, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 20 min and 8.2 GB. Not run with the halo exchange | `make netlist-test` |
+| Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +258 ps, 0 failing endpoints, hold -34 ps (ideal clock), every unit of the full build with the tau finder and the halo exchange (1,809,371 cells) on the RTL of commit f558494. The worst path runs from the exchange mode flop into the read address of the delay-line macros. The lite build was last timed before the tau finder (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
 
 In that coverage run every RTL file is at 100% of its own lines and branches
 after the exclusions, except two. Their missed points are not excluded.
@@ -230,13 +230,13 @@ and before the checkers and the model's codec were made cheaper, and took
 
 | Issue | Reason |
 | --- | --- |
-| `make pnr` has passed 31 of its 38 layout units, and the other 7 have no finished layout | Layouts take 30 minutes to 3 hours each on two threads, and the detailed router of a larger unit needs 7 to 10 GB, so the machine's 24 GB hold two at a time beside other work. `dct_lnk_glue`, `dct_mem_glue`, `dct_spy` and `dct_srt` have not been run for lack of machine time, and the one run of `dct_lnk_store` ended with the session in its second detailed-routing iteration. No layout has failed its check. The router of `dct_jet_pileup` was stopped by the kernel for lack of memory in both of its runs (at 8.6 and 9.2 GB, 30% and 40% through the first detailed-routing iteration) while other jobs shared the machine, so it needs a run with the machine to itself. The router of the port-sized `dct_jet_glue` had 10.9 GB two minutes into detailed routing (10% of the first iteration) and was stopped to keep the memory for the tests, so the port-sized units may need more memory than the machine has beside other work. `dct_egm_store_first` and `dct_egm_store_last` were laid out before the e/gamma row store moved into the shared `dct_row_store`, which took 812 cells off each slice. |
-| The units whose die is set by their port count have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and whether an 80% pin fill on M4 to M7 routes without DRC is not known. They pass pin and global placement. |
+| `make pnr` has passed 32 of its 39 layout units | Layouts take 20 minutes to 3 hours each on two threads, and the detailed router of a larger unit needs 7 to 18 GB, so the machine's 24 GB hold two at a time beside other work. `dct_spy` failed in clock tree synthesis in both of its runs: the top macro row sits against the core edge, the legalizer moved the macro clock leaf buffers up to 86 um after the tree was balanced, so the macros get their clock up to 221 ps after the flops that launch their write data and hold fails by up to 155.5 ps at BC. Hold repair stopped at its buffer limit in the first run (worst -59.9 ps), and with the macro clock pins clustered in pairs in the second it met hold on the placement but two of its buffers could not be placed. The fix is in the floorplan, which leaves no rows between that macro row and the edge. `dct_lnk_hx` misses hold by 3.6 ps at BC in its first run, from a `lane_data` input into a delay-line macro's write port, which takes the port words without a register. `dct_jet_pileup`'s router was stopped by the kernel for lack of memory in both of its runs (8.6 and 9.2 GB) while other jobs shared the machine. `dct_lnk_store` was in detailed routing at 9.6 GB in its second run when the session ended, and `dct_lnk_glue`, the own logic of dct_lnk, has not been laid out since the exchange. `dct_egm_store_first` and `dct_egm_store_last` were laid out before the e/gamma row store moved into the shared `dct_row_store`, which took 812 cells off each slice. |
+| The units whose die is set by their port count have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and whether an 80% pin fill on M4 to M7 routes without DRC is not known. They pass pin and global placement. The router of `dct_jet_glue` had 10.9 GB two minutes into detailed routing and that of `dct_mem_glue` 17.1 GB 70% through its first iteration (925 violations left, peak 17.9 GB), and both were stopped to keep memory for other work, so the port-sized units may need more memory than the machine has beside other work. |
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_tau, dct_jet, dct_sum and dct_mem are never assembled into their unit | No layout contains the wiring between them, so a path from one sub-unit into another is timed only in pieces against the port delays at each end. |
 | The port delays of `make pnr` are a model, not a budget from a top-level layout | Ports are timed from one reference flop of the unit, which loosens flop-to-port setup by that flop's insertion delay, and the minimum delays (20 ps in, 0 ps out) are estimates. |
 | Cell counts are higher than the logic needs | The flow's ABC area script has no delay target, so each module is mapped for its own shortest delay, and yosys loses some multi-operand adders in the sum trees of the e/gamma stages. |
-| 13,440 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
-| `make netlist-test` has not been run with the tau finder, `make synth-lite` not since it was added, and `make synth` not since `dct_tau_cand` runs one datapath per 2 x 2 block and `dct_tau_column` adds the six rows that the two 7-row column sums of a step share once | The netlist test takes over an hour and 7.4 GB, and it ran with the new SRAM models on the first release's RTL. Its unit list includes dct_tau. The layouts had the machine's memory. |
+| 16,092 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
+| `make netlist-test` has not been run with the halo exchange, and `make synth-lite` not since the tau finder | The netlist test takes over an hour and 8.2 GB. It passed on the RTL with the tau finder, the commit before the exchange. The netlist testbench reads the ports through the testbench's port interface, which changed for the board, and has not been run since. |
 | Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, a line that the draw script skips, so m39 was drawn for the monitor besides it. |
 | CI would take about 35 minutes on two cores at best, more than the half hour CI aims at | The clean-clone run used 4,153 s of CPU time, most of it the simulation of the design in the top-level tests. The bound decoder and narrow-write checkers now evaluate their reference only for valid reads, with syndromes from constant masks, and the model's codec is table driven, which took the run from 7,157 s of CPU time to that figure. The three `top_saturate_clear_*` entries take about 100 s each, because a LANE field needs about 98,300 crossings to pass 65,535 bad frames, and Verilator's assertion control is now the largest single cost of a simulation. A two-core run has not been measured since. |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | Playback plays a lane only from ring words written since the last reset, because the specification leaves the content of other words open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
@@ -245,7 +245,12 @@ and before the checkers and the model's codec were made cheaper, and took
 | The model gives a crossing in flight only the outcomes of upsets in the order they were made | When rows of both tables are upset in one cycle, every bit flip adds the outcome of the rows as they then stand, so a crossing that read the row flipped first before the upsets and the other one after them has no accepted outcome. The specification gives each read the row as it stands at the edge of its issue cycle. `mon_masked_seed` upsets its CAL row and its JET row 12 crossings apart for this reason. |
 | The lock and unlock window edges are checked in pieces | One APB master cannot place transfers closer than three cycles, so at the top level a write follows a CANCEL or an uncorrectable read no sooner than U + 2 and a RESYNC no sooner than U, and LINK_STATUS is read no sooner than a + 3. `top_unlock_stop` and `top_lock_fall_*` see the cycle of each result on `irq`, and the unit testbenches `swap_unit` and `cfg_unit` check the cycles in between at the ports of dct_cfg_swap and dct_cfg. They do not reach the end of the window in which a checksum walk keeps an uncorrectable row (`I_L + 5`), whose cycle at the walk port the specification does not give. |
 | `dct_jet_calib` relies on the aligner's drain | A phase 8 held while a crossing is in its calibration would drop that crossing. The aligner seeks a lock only after its 79-cycle drain, so no hold meets a crossing in flight, and the bank tag proof of dct_jet assumes the same. |
-| The link units, dct_cfg and dct_top derive the region geometry themselves | They and their checkers compute `GRID`, `LANES` and `TPC` from CORE instead of taking `grid_edge`, `lane_count` and `towers_per_cycle` from dct_pkg, which every other datapath module and checker now uses. The unit testbenches do the same, and the number of CAL positions (`GRID * GRID / 32`) is still derived in dct_cal, dct_mem, dct_mem_maint and their checkers. |
+| Some exchange cases are checked on the board only, and the board counts no coverage | The single-chip tests imitate a neighbour's reset and TX_EN by cutting halo lanes, and a word corrupted on one hop is tested on the six-chip board only. The board testbench builds without coverage. Its check of every frame against the chip's grid cut from the global map uses the model's frame builder, so it is independent of the lanes, deskew and exchange but not of the model's algorithms. |
+| The lock proof does not assert that no lock follows a RESYNC in the last cycle of a collection | A copy of dct_lnk_align whose collection ignores a RESYNC in its last cycle passes `formal-align`, because the harness checks the lock it predicts after a first header but has no property that no other lock happens. Whether a simulation test catches that copy was not checked. |
+| Exchange mode needs every halo side on the exchange | In exchange mode a halo lane of a direction whose RX_EN bit is clear arrives K cycles ahead of the delayed core lanes, so it must be masked, and a chip cannot take some halo sides from detector links and others from its neighbours. The relock range of exchange mode (11 cycles) is longer than a crossing, so a payload word that looks like a BC0 header after the real one in that range wins the relock, the lane then fails three frames and relocks at the next BCN 0 crossing. |
+| The exchange delay line writes lane words from the input ports straight into its RAM | `dct_lnk_hx` writes the core lanes' port words into the two-port RAM without a register, so that the shortest delay never reads the row being written. Setup slack after global routing of `dct_lnk_hx` was +1,178 ps, but the hold of those paths at the fast corner, which failed for the SRAM write ports of dct_spy, has not been seen in a finished layout. The RAM is read and written in every cycle, also on duplicated links, and at CORE 16 it takes 17 macros of 64 x 64 bits for 33 rows in use. It has no code, so an upset in it shows as a CRC or valid error of the delayed core lane, never as silent data. |
+| A probe of the scrub schedule saw write-backs during a BANK clear that the specification does not give | A model that follows the scrub pointer and every write-back register, tried on a side branch and not merged, runs the stress and memory entries with exact counter reads, but on `top_write_upset` (seed 501) a CAL bank B row upset after the clear wrote it was not written back in the next phase 8 and was clean again at the clear's `pready`, and on `top_write_upset_full` (seed 502) the scrub MEM_CORR and WB_DONE counts after the first BANK clear were 13 higher than that model. Neither case was analysed to the cycle, so whether the design or that model departs from the specification is open. The model in this tree still works scrub counts out from ranges. |
+| The number of CAL positions and CAL rows is derived again in several modules | dct_cal, dct_mem, dct_mem_maint, dct_cfg, dct_top and their checkers compute `GRID * GRID / 32` or `GRID * GRID / 4` themselves, and `dct_cfg_chk` computes `GRID`, where every other size now comes from `grid_edge`, `lane_count`, `towers_per_cycle`, `rows_per_step` and `rows_per_group` in dct_pkg. The unit testbenches compute the geometry themselves. |
 | The bank tag proofs follow a crossing by its schedule, at CORE 8 only | They prove that dct_egm, dct_tau, dct_jet and dct_sum select the parameters and the JET bank of a crossing's tag in exactly the cycles that the schedule gives them, but that a stage holds that crossing's data is proved only for the MET result of dct_sum and otherwise rests on the model comparison of the top-level tests. CORE 16 runs only in simulation, and that the parameters of a bank in use stay unchanged is left to dct_cfg. |
 | The bank tag proofs and the codec checkers repeat some code | The four unit harnesses of the bank tag proofs repeat their set-up. `dct_tag_chk` and the proofs' property module share `dct_tag_window` but repeat its instance and port list, and `dct_rs_dec_chk`, `dct_rs_update_chk` and the codec proof each keep their own `row_data`, as the `duplicates` tool lists. The syndrome masks of the two checkers come from `dct_rs_chk_pkg`. |
 | The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
