@@ -175,8 +175,10 @@ gone. The test plan (Cover points) gives the details.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 170 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, saturated towers everywhere included, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_tau_saturated_*` and every `top_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 170 top-level entries of `dv/tests.list` (52 full, 18 lite, 98 CORE 8 and 2 notau), 726,011 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 85db0b6, where 196 of the 198 entries passed and the two that failed, `mon_memory_full` and `top_stress_wide_s21`, are listed known issues (a scenario count and a scrub counter read), with no frame mismatched | `make test` |
+| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 202 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, in both alignment modes (exchange mode counted from the alignment point, and `E + HOP + 79` from the earliest core lane's port), saturated towers everywhere included, and on every frame of the six chips of the 13 board entries, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_hx_latency_*`, `top_hx_duplicated_latency_*`, `top_tau_saturated_*`, every `top_*` and `board_*` test) |
+| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 202 top-level entries of `dv/tests.list` (68 full, 18 lite, 114 CORE 8 and 2 notau), 749,219 frames with 0 mismatched, in `make test` on commit da3121e (JOBS=5), where all 245 entries passed | `make test` |
+| Exchange outputs against the reference model | every word of every output in every cycle | 0 mismatched over 6,935,472 compared cycles of all exchange outputs (96,315,111 words with valid high) in the same 202 entries and the board entries | `make test` |
+| Six chips on a board, in a phi ring of three by two in eta, at `CORE=8` | every frame of every chip equal to the model on the chip's grid cut from the global map, and to the same chip's frames with duplicated links | 13 board entries pass: 15,162 frames against each chip's model, 13,952 against the grid cut from the map and 3,288 against the duplicated-links run, 0 mismatched, with neighbour reset, a corrupted hop, TX_EN and RX_EN faults, HOP 0 and 23 with links of h and h + 1, skews 0 and the full window in both modes, design review case H2 masked and forced, and commits on one chip | `make test` (`board_*`), longer forms in `make board-long` |
 | Tau finder against the specification | every tau of every frame as specified, at every footprint offset, edge, tie and isolation boundary | the 17 `top_tau_*` entries pass on the full, lite, CORE 8 and notau builds, each checking word 7 against its own reading of the specification besides the model, and the unit testbench compares 1,930 crossings (12,877 candidates) at CORE 16 and 1,961 (3,420) at CORE 8 with a whole-grid reference | `make test` (`top_tau_*`, `tau_core16`, `tau_core8`) |
 | Tau sums against NumPy | exact | C3, N, S, C, W and I of 10,721 seeds exact (2,504 and 910 strip ties, 7,199 isolated), word 7 equal to the NumPy top 4 | `make test` (`numpy_window`, `numpy_tau_core8`) |
 | Reconfiguration under full traffic | 200 random commits, no crossing dropped, none mixing epochs | 200 of 200 commits swapped (five seeds of 40 in the full build), every frame of both output lanes equal to the model, epoch included (35,263 frames), with a lane losing alignment across every third swap, and 15 of 15 more in the lite build | `make test` (`top_commit_random`, `top_commit_random_s2` to `_s5`, `top_commit_random_lite`) |
@@ -192,7 +194,7 @@ gone. The test plan (Cover points) gives the details.
 | Alignment lock within a bound | proved | in both alignment modes, lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to S, free mask, resync, FORCE_LOCK and drain, and at the BCN 0 relock every unmasked lane takes its tap in 0 to 2S, a lane absent at the lock joining at tap 2S included, all without a bound (k-induction with lemmas) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 173 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 188 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 99 s and 96 s). A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 36 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder and one for its list in the sorter), 18 control and 18 datapath. Clean-clone `.ci/run` on commit 85db0b6: 32 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (933 of 937 points), branches 99.8% (946 of 948), 97 of 97 cover points hit, over the 170 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 85db0b6, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (957 of 961 points), branches 99.8% (975 of 977), 118 of 118 cover points hit, over the 202 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 4c98963 pinned to two cores, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 32 of the 39 layout units pass. `dct_spy` stopped in clock tree synthesis in both of its runs, `dct_lnk_hx` misses hold at BC by 3.6 ps in its first run, and 5 have no finished layout. Over the 32 the smallest setup slack is +251.8 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +5.5 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. `dct_lnk_lane0` and `dct_lnk_align` pass again with the halo exchange. Per unit in Physical design, Layout | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed on the RTL with the tau finder (commit f01e9fc), with SRAM models that drive X after a cycle without a read: 3,883 cycles, 394 output frames, 253 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model with latency 72 on every frame, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 20 min and 8.2 GB. Not run with the halo exchange | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 2.78 ns | +258 ps, 0 failing endpoints, hold -34 ps (ideal clock), every unit of the full build with the tau finder and the halo exchange (1,809,371 cells) on the RTL of commit f558494. The worst path runs from the exchange mode flop into the read address of the delay-line macros. The lite build was last timed before the tau finder (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
@@ -202,7 +204,7 @@ after the exclusions, except two. Their missed points are not excluded.
 
 | File | Lines | Branches | Points missed |
 | --- | ---: | ---: | --- |
-| `dct_cfg.sv` | 127 of 130 | 48 of 50 | the `default` arms of the parameter update and of the two cases on the APB state, which no reachable value of their selector takes |
+| `dct_cfg.sv` | 131 of 134 | 48 of 50 | the `default` arms of the parameter update and of the two cases on the APB state, which no reachable value of their selector takes |
 | `dct_spy.sv` | 62 of 63 | 28 of 28 | the `default` arm of the write decode, which every target of the window already names |
 
 ### Run times
@@ -254,5 +256,5 @@ and before the checkers and the model's codec were made cheaper, and took
 | The bank tag proofs follow a crossing by its schedule, at CORE 8 only | They prove that dct_egm, dct_tau, dct_jet and dct_sum select the parameters and the JET bank of a crossing's tag in exactly the cycles that the schedule gives them, but that a stage holds that crossing's data is proved only for the MET result of dct_sum and otherwise rests on the model comparison of the top-level tests. CORE 16 runs only in simulation, and that the parameters of a bank in use stay unchanged is left to dct_cfg. |
 | The bank tag proofs and the codec checkers repeat some code | The four unit harnesses of the bank tag proofs repeat their set-up. `dct_tag_chk` and the proofs' property module share `dct_tag_window` but repeat its instance and port list, and `dct_rs_dec_chk`, `dct_rs_update_chk` and the codec proof each keep their own `row_data`, as the `duplicates` tool lists. The syndrome masks of the two checkers come from `dct_rs_chk_pkg`. |
 | The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
-| Coverage counts only the top-level tests, and some line and branch points are excluded | The unit tests do not run on coverage builds. The exclusions are constant functions that run only at elaboration and `return` arms of dct_spy_ring that Verilator 5.052 cannot count, each with its reason in `dv/coverage/exclusions.tsv`. No cover point counts a counter that saturates, although `top_saturate_clear_*` reach it. |
+| Coverage counts only the top-level tests, and some line and branch points are excluded | The unit tests do not run on coverage builds. The exclusions are constant functions that run only at elaboration, `return` arms of dct_spy_ring that Verilator 5.052 cannot count, the arms of the tied-high enables of the exchange repeater and delay line, and the arms of the two-port RAM model that its one instance, which reads and writes in every cycle, never takes, each with its reason in `dv/coverage/exclusions.tsv`. No cover point counts a counter that saturates, although `top_saturate_clear_*` reach it. |
 | A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline`. The cause, probably the random initial state of the two binaries, was not found. |
