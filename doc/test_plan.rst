@@ -2469,13 +2469,13 @@ runs them with the rest of the suite. A single test runs as, for example::
 Status
 ------
 
-The clean-clone ``.ci/run`` on commit 85db0b6 ran the 198 entries of
-``dv/tests.list`` (170 top-level entries on the full, lite, CORE 8 and notau
-builds, and 28 unit, model and Python entries). 196 passed, and the two that
-failed, ``mon_memory_full`` and ``top_stress_wide_s21``, are listed as known
-issues in the README. The latency was exactly 72 cycles on every frame of
-every top-level entry, and all 726,011 frames matched the model. The NumPy
-checks printed a worst MET error of 0.506 LSB, a worst MHT error of 0.513 LSB,
-no phi outside its bin, exact ET, HT and jet sums (1,040 crossings, 2,370
-jets) and exact tau sums (10,721 seeds). ``make coverage`` counted 933 of 937
-line points and 946 of 948 branch points, with all 97 cover points hit.
+The clean-clone ``.ci/run`` on commit 4c98963, pinned to two cores, ran the
+245 entries of ``dv/tests.list`` (202 top-level entries on the full, lite,
+CORE 8 and notau builds, 13 board entries, and 30 unit, model and Python
+entries), and all of them passed. The latency was exactly 72 cycles on every
+frame of every top-level and board entry, all 749,219 frames of the top-level
+entries matched the model, and every exchange output word of every cycle
+matched it too. The NumPy checks printed a worst MET error of 0.506 LSB, a
+worst MHT error of 0.513 LSB, no phi outside its bin, exact ET, HT and jet
+sums and exact tau sums. ``make coverage`` counted 957 of 961 line points and
+975 of 977 branch points, with all 118 cover points hit.

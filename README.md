@@ -193,7 +193,7 @@ gone. The test plan (Cover points) gives the details.
 | Bank tag through the units after dct_cal | proved at a small size | proved without a bound (abc pdr) at CORE 8 for each of dct_egm, dct_tau, dct_jet and dct_sum behind dct_cal, with a free active bank and free parameters: 16 stages run exactly in their cycles of the crossing schedule and select the parameters and JET bank of the crossing's tag, and the sums carry the MET result of the crossing's own rows (run on commit 13fbcb9). The same stages run as bound assertions in the top-level tests of every build that has the unit | `make formal` (`formal-tag`) |
 | Alignment lock within a bound | proved | in both alignment modes, lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to S, free mask, resync, FORCE_LOCK and drain, and at the BCN 0 relock every unmasked lane takes its tap in 0 to 2S, a lane absent at the lock joining at tap 2S included, all without a bound (k-induction with lemmas) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 173 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 188 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 99 s and 96 s). A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 36 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder and one for its list in the sorter), 18 control and 18 datapath. Clean-clone `.ci/run` on commit 85db0b6: 32 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived | `make mutants` |
+| Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 40 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder, one for its list in the sorter, and m40 to m43 on the lines of the halo exchange), 20 control and 20 datapath. Clean-clone `.ci/run` on commit 4c98963: 35 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived, and m25 stale because its line had moved. With its line number corrected, m25 was killed by `make mutants MUTANT_IDS=m25` | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (957 of 961 points), branches 99.8% (975 of 977), 118 of 118 cover points hit, over the 202 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 4c98963 pinned to two cores, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 32 of the 39 layout units pass. `dct_spy` stopped in clock tree synthesis in both of its runs, `dct_lnk_hx` misses hold at BC by 3.6 ps in its first run, and 5 have no finished layout. Over the 32 the smallest setup slack is +251.8 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +5.5 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. `dct_lnk_lane0` and `dct_lnk_align` pass again with the halo exchange. Per unit in Physical design, Layout | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed on the RTL with the tau finder (commit f01e9fc), with SRAM models that drive X after a cycle without a read: 3,883 cycles, 394 output frames, 253 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model with latency 72 on every frame, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 20 min and 8.2 GB. Not run with the halo exchange | `make netlist-test` |
@@ -210,23 +210,25 @@ after the exclusions, except two. Their missed points are not excluded.
 ### Run times
 
 CI has a limit of 120 minutes on a machine that may have only two cores, and
-aims at half an hour. The last clean-clone `.ci/run` (commit 85db0b6, an empty
-HOME and no standard input) ran on eight cores with no layout beside it, and
-every target passed in 985 s (16 minutes). The CPU time is the user and system
-time of every process that the target waited for. Its 4,153 s of CPU time put
-a two-core run at about 35 minutes at best. The last run pinned to two cores
-was on commit 2e46728, before `make test` overlapped its builds with the tests
-and before the checkers and the model's codec were made cheaper, and took
-4,199 s.
+aims at half an hour. The last clean-clone `.ci/run` (commit 4c98963, an empty
+HOME and no standard input) was pinned to two cores with `taskset`, while
+layouts and a synthesis ran on the other six, and took 4,660 s (78 minutes).
+Every target passed but `make mutants`, where m25 was reported stale because
+the HX_CTRL register had moved its line in `dct_cfg.sv` by 19 lines. Its row
+now names the new line, and `make mutants MUTANT_IDS=m25` then killed it.
+The CPU time is the user and system time of every process that the target
+waited for. `make test` spent 3,847 s of CPU in its 21 testbench builds, which
+start with an empty compiler cache in a clean clone, and 2,536 s in its
+entries.
 
 | Target | Wall time | CPU time |
 | --- | ---: | ---: |
-| `make lint` (three builds) | 55 s | 106 s |
-| `make elab` (three builds) | 61 s | 109 s |
-| `make test` (198 entries and their testbench builds) | 356 s | 2,562 s |
-| `make coverage` | 5 s | 5 s |
-| `make formal` (20 proofs and covers) | 299 s | 422 s |
-| `make mutants` (36 rows, their baselines and four eqy proofs) | 209 s | 949 s |
+| `make lint` (three builds) | 128 s | 221 s |
+| `make elab` (three builds) | 155 s | 234 s |
+| `make test` (245 entries and their testbench builds) | 3,226 s | 6,383 s |
+| `make coverage` | 18 s | 17 s |
+| `make formal` (23 proofs and covers) | 305 s | 515 s |
+| `make mutants` (40 rows, their baselines and four eqy proofs) | 796 s | 1,583 s |
 
 ## Known issues
 
@@ -240,7 +242,7 @@ and before the checkers and the model's codec were made cheaper, and took
 | 16,092 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
 | `make netlist-test` has not been run with the halo exchange, and `make synth-lite` not since the tau finder | The netlist test takes over an hour and 8.2 GB. It passed on the RTL with the tau finder, the commit before the exchange. The netlist testbench reads the ports through the testbench's port interface, which changed for the board, and has not been run since. |
 | Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, a line that the draw script skips, so m39 was drawn for the monitor besides it. |
-| CI would take about 35 minutes on two cores at best, more than the half hour CI aims at | The clean-clone run used 4,153 s of CPU time, most of it the simulation of the design in the top-level tests. The bound decoder and narrow-write checkers now evaluate their reference only for valid reads, with syndromes from constant masks, and the model's codec is table driven, which took the run from 7,157 s of CPU time to that figure. The three `top_saturate_clear_*` entries take about 100 s each, because a LANE field needs about 98,300 crossings to pass 65,535 bad frames, and Verilator's assertion control is now the largest single cost of a simulation. A two-core run has not been measured since. |
+| A two-core CI run takes 78 minutes, more than the hour that the halo exchange was to keep and the half hour CI aims at | The clean-clone run pinned to two cores used 8,953 s of CPU time. Two thirds of `make test` is its 21 testbench builds (3,847 s), which start with an empty compiler cache in a clean clone: the four top-level builds, the six-chip board (about 14 minutes of CPU alone) and the unit benches. The entries take 2,536 s, of which the three `top_saturate_clear_*` entries take about 100 s each, because a LANE field needs about 98,300 crossings to pass 65,535 bad frames. Earlier sessions took the run from 7,157 s to 4,153 s of CPU time, and the exchange added the board, the exchange comparison in every test, 35 entries and the bigger link. No eight-core run was made on this tree. |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | Playback plays a lane only from ring words written since the last reset, because the specification leaves the content of other words open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
 | The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. With a commit target nearer than the scrub bound the model would also refuse a COMMIT_CRC write after such an uncorrectable read, so those rounds place the target further off. |
 | The model leaves the result of an armed commit that meets a shadow row, which a queued write-back may restore, open until CFG_STATUS shows it, but counts MON_RESULT exactly meanwhile | On one tree `top_stress_wide_s6` read the UE count four cycles before CFG_STATUS showed RESULT UE and expected 0 where the design had counted 1. A change of the testbench's timing gave the seed other stimulus, and it passes on the present tree. A model that follows the scrub pointer and every write-back register removes the open result, but it does not yet time the phase 8s around a lock after a reset released anywhere in the orbit, so it is not in this tree. |
