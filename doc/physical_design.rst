@@ -230,9 +230,9 @@ These targets run part of the flow:
 Results
 ~~~~~~~
 
-32 of the 39 layout units pass. dct_spy stopped in clock tree synthesis in
+33 of the 39 layout units pass. dct_spy stopped in clock tree synthesis in
 both of its runs, ``dct_lnk_hx`` misses hold at the fast corner by 3.6 ps in
-its first run, and 5 have no finished layout. No other unit has failed its
+its first run, and 4 have no finished layout. No other unit has failed its
 check. The figures come from ``make pnr-<unit>`` and ``make
 pnr-check``. The cells are counted after synthesis by ``make
 pnr-synth-<unit>``. Time and memory are those of the layout after
@@ -241,14 +241,13 @@ time, so they vary with the load. ``dct_jet_calib``, ``dct_jet_seed``,
 ``dct_jet_pileup`` and ``dct_sum_cordic_met`` were run from the RTL of the
 first release, ``dct_tau_glue`` and ``dct_tau_store_first`` from commit
 2e46728, ``dct_egm_store``, ``dct_egm_cand``, ``dct_sum_cordic_mht`` and
-``dct_jet_strip_sum`` from commit ae38742, dct_cfg and ``dct_lnk_store``
-from commit 133af72, ``dct_jet_strip_row``, ``dct_tau_store_last``,
+``dct_jet_strip_sum`` from commit ae38742, dct_cfg from commit 133af72, ``dct_jet_strip_row``, ``dct_tau_store_last``,
 ``dct_tau_cand`` and ``dct_tau_column`` from commit e1b2e0d, and
 ``dct_jet_strip_tower``, ``dct_cal_glue``, ``dct_sum_glue`` and dct_mon
-from commit 0eaccca, dct_srt from commit f01e9fc, and ``dct_lnk_lane0``,
+from commit 0eaccca, dct_srt and ``dct_lnk_store`` from commit f01e9fc, and ``dct_lnk_lane0``,
 ``dct_lnk_align`` and ``dct_lnk_hx`` from commit f558494, which has the halo
-exchange. ``dct_lnk_timing`` did not change with the exchange. ``dct_lnk_store``
-changed only in the names of its sizes, and ``dct_lnk_glue``, the own logic
+exchange. ``dct_lnk_timing`` did not change with the exchange, ``dct_lnk_store``
+changed only in the names of its sizes after its layout, and ``dct_lnk_glue``, the own logic
 of dct_lnk, got the choice between the delayed and the direct core lane words
 and has not been laid out since. Later changes to the modules of these units are named
 widths, the slot collection that dct_egm and dct_tau now share, the output
@@ -362,15 +361,15 @@ port, with a register path for hop 0, and then one more run.
      - failed, hold at BC from ``lane_data`` into the write port of a delay-line macro
    * - ``dct_lnk_store``
      - 26,229
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - +747.1
+     - +1345.7
+     - +52.8
+     - +30.7
+     - 0
+     - 0
+     - 2 h 43 min
+     - 10.3
+     - pass
    * - ``dct_lnk_glue``
      - 11,149
      -
@@ -758,7 +757,7 @@ against 9.5 GB at the peak of ``dct_sum_glue``, and was stopped to keep the
 memory for a test run. The router of ``dct_mem_glue`` reached 17.1 GB 70% through
 its first iteration, with 925 violations left, after 24 minutes (peak
 17.9 GB), and was stopped because the machine had 3 GB left for the other
-jobs. ``dct_lnk_store`` has not been placed on its own.
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -795,14 +794,6 @@ jobs. ``dct_lnk_store`` has not been placed on its own.
      - +523
      - 17 min
      - 0.8
-   * - ``dct_lnk_store``
-     - 6,389
-     - 3,298
-     - 111.7
-     - not run
-     -
-     -
-     -
 
 On ``dct_lnk_glue`` the timing-driven placement added 8,517 buffers on 3,805
 long nets, which brought the placed area to 2,531 um2.
