@@ -1,6 +1,6 @@
 # dct_top constraints before placement (ASAP7 units: ps)
 
-set clk_period 2780
+set clk_period 2777
 set io_max_delay [expr {0.3 * $clk_period}]
 set io_min_delay 0
 

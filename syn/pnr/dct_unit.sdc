@@ -1,6 +1,6 @@
 # Constraints of every dct unit in make pnr (ASAP7 units: ps)
 
-set clk_period 2780
+set clk_period 2777
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port delays
