@@ -177,6 +177,7 @@ module dct_cfg
   logic [APB_DATA_W-1:0] merged_value;
   logic target_bank;
   logic bank_writable;
+  logic shadow_busy;
   logic shadow_locked;
   logic table_jet;
   logic [WINDOW_ROW_W-1:0] table_row;
@@ -216,6 +217,11 @@ module dct_cfg
   // Command bits of unstrobed bytes count as zero
   assign write_bits = pwdata & strobe_mask;
   assign shadow_locked = commit_pending || rollback_pending;
+
+  // The swap crossing runs on the new bank from its phase 0, but the pointer
+  // moves only at the end of that cycle, so in that phase 0 both banks count
+  // as in use. Every shadow-side check below takes the bank in use from here.
+  assign shadow_busy = shadow_in_use || swap_flip;
 
   // Address decode
   always_comb begin
@@ -384,7 +390,7 @@ module dct_cfg
   assign merged_value = (current_value & ~strobe_mask) | write_bits;
 
   // Command checks
-  assign bank_writable = (target_bank != active_bank) && !shadow_in_use && !shadow_locked;
+  assign bank_writable = (target_bank != active_bank) && !shadow_busy && !shadow_locked;
   assign commit_ok = !commit_pending && !rollback_pending && lnk_cfg_locked;
   // A CANCEL in the phase 0 of the swap crossing comes too late, because the
   // crossing already runs on the new bank, so it finds nothing to cancel.
@@ -395,7 +401,7 @@ module dct_cfg
   assign clear_row = write_bits[CLEAR_ONE_ROW_BIT];
   assign clear_bank = write_bits[CLEAR_WHOLE_BANK_BIT];
   assign clear_ok = (clear_row != clear_bank) && (write_bits[CLEAR_BANK_BIT] != active_bank) &&
-      !shadow_in_use && !shadow_locked &&
+      !shadow_busy && !shadow_locked &&
       (clear_bank || (write_bits[CLEAR_TABLE_BIT]
                       ? (int'(write_bits[CLEAR_ROW_W-1:0]) < JET_ROWS)
                       : (int'(write_bits[CLEAR_ROW_W-1:0]) < CAL_ROWS)));
@@ -587,7 +593,7 @@ module dct_cfg
   // pointer live instead of being latched with the request
   always_comb begin
     cfg_mem_req = req_q;
-    cfg_mem_req.in_use = (req_q.bank == active_bank) || shadow_in_use;
+    cfg_mem_req.in_use = (req_q.bank == active_bank) || shadow_busy;
   end
 
   // Plain registers

@@ -73,6 +73,12 @@ module dct_cfg_chk
       (cfg_mem_req.valid && (cfg_mem_req.op != TBL_OP_READ)) |->
       ((cfg_mem_req.bank != active_bank) && !shadow_in_use));
 
+  // The bank of the crossing in calibration is in use, also in the phase 0 of
+  // the swap crossing, before the pointer has moved
+  a_tag_bank_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cfg_mem_req.valid && (cfg_mem_req.bank == cfg_cal_bank)) |-> cfg_mem_req.in_use);
+
   // Shadow writes are judged in their access cycle, so none is taken up to and
   // including the last drain phase 0 or while the shadow is locked
   a_shadow_write_after_drain :
