@@ -230,7 +230,9 @@ done (see `Reset`_), so cycle ``D + 1`` is the first phase 0.
 
 The timing generator holds a 12-bit BCN and a 24-bit orbit counter. They run
 only while the block is locked. At lock, the BC0 crossing used for locking
-gets BCN 0 and orbit ``ORBIT_PRESET``. Every later crossing n gets BCN
+gets BCN 0 and orbit ``ORBIT_PRESET``. A lock takes ``ORBIT_PRESET`` as it
+is in cycle ``H + 11`` (see `Lock`_), so a write with access cycle up to
+``H + 10`` counts. Every later crossing n gets BCN
 ``BCN(n-1) + 1``, or 0 when ``BCN(n-1) + 1`` is ``L_n`` or more, and the
 orbit counter increments on that wrap (it wraps from 0xFFFFFF to 0).
 
@@ -387,9 +389,12 @@ Let H be the cycle in which the first BC0 header of the collection arrived.
 At lock, the read point of the BC0 crossing is ``R = H + w + S``, and each
 lane of the window is aligned at tap ``R - (its header cycle)``, which is 0
 to S. Lanes outside the window stay unaligned. The phase counter
-is brought into step by holding it in phase 8. While the block is locked, a
-phase 8 is held until the next cycle is ``A_n + 2`` for some crossing n (the
-phase 0 of `Latency`_), so phase 0 falls only in such cycles. This adds 0 to 8
+is brought into step by holding it in phase 8. From cycle ``H + 12``, while
+the block is locked, a phase 8 is held until the next cycle is ``A_n + 2`` for
+some crossing n (the phase 0 of `Latency`_), so every phase 0 after ``H + 12``
+falls in such a cycle. A phase 8 in cycle ``H + 11`` is not held, so the first
+phase 0 after a lock can fall in ``H + 12``, which is no such cycle.
+This adds 0 to 8
 cycles to the first phase 8 after a lock and none later. A lock whose
 crossings keep the phase of the previous lock, as after a resync with the
 lanes unchanged, adds none, and phases 0 to 7 run on through crossings 0 and
@@ -405,7 +410,9 @@ LINK_STATUS.EXCHANGE reads 1 in the same cycles as LOCKED when the lock was
 made in exchange mode, and 0 otherwise. A read of LINK_STATUS with access
 cycle t returns LOCKED, SEEKING and EXCHANGE as they are in cycle t, and
 COMMIT and ROLLBACK see LOCKED in the same way. LOCKED then stays 1 until a
-resync (see `Resync`_), even when lanes lose their alignment.
+resync (see `Resync`_), even when lanes lose their alignment. A BC0 header
+from ``H + 9`` on opens the next collection while the event at H is decided,
+and that collection ends when the event at H locks.
 
 A BC0 header counts for the collection when its lane is unmasked in the
 cycle in which the header arrives. The decision takes ``LANE_MASK`` as it is
@@ -414,7 +421,10 @@ window, and ``FORCE_LOCK`` as it is pending in cycle ``H + 10``. A LANE_MASK
 write with access cycle A changes the mask from cycle ``A + 1``, and a
 FORCE_LOCK write makes it pending from cycle ``A + 2``. A write with
 ``A <= H + 8`` therefore counts for the event at H, and a later one first for
-the next event. A FORCE_LOCK that the event uses reads 0 from cycle
+the next event. Every event that finds FORCE_LOCK pending in cycle
+``H + 10`` uses it, also one that would lock without it, unless a RESYNC
+discards the event by then (see `Resync`_).
+A FORCE_LOCK that the event uses reads 0 from cycle
 ``H + 11``. A FORCE_LOCK write with access cycle ``H + 9`` or later stays
 pending for the next event, also when an earlier write is used at H. A read
 of LINK_CTRL with access cycle t returns FORCE_LOCK as it is pending in
@@ -2930,7 +2940,8 @@ The release of ``rst_n`` passes a 2-flop synchronizer. Below, cycle 0 is the
 first rising edge of ``clk`` at which ``rst_n`` is sampled high (``rst_n``
 must meet the setup time of that edge, or every cycle below moves one later).
 The block then clears both banks of every table to the all-zero codeword,
-one row of every SRAM in each of cycles 2 to ``CORE*4 + 1``. The clear is
+one row of every SRAM in each of cycles 2 to ``CORE*4 + 1`` (CAL SRAMs in
+rows 0 to 7 only). The clear is
 done in cycle ``D = CORE*4 + 2`` (66 at CORE 16, 34 at CORE 8) and every
 cycle after it.
 
