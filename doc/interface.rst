@@ -520,7 +520,9 @@ The checks use the data of every word as it was received, whether its valid
 was high or low, so a frame with a dropped word usually fails the CRC as well.
 
 After 3 consecutive bad frames (``BAD_RUN_UNLOCK``) the lane becomes
-unaligned. A good frame resets the run.
+unaligned. A good frame resets the run. The run goes on across a relock and
+restarts at a loss of alignment, also one that a relock at the next crossing
+saves.
 
 A lane is bad for a crossing if it is masked (``LANE_MASK``), unaligned, or
 its frame is bad. A bad lane contributes towers with zero ET and zero flags,
@@ -1389,13 +1391,14 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - BCN
      - RO
      - 0
-     - [11:0] BCN of the processed crossing now in calibration (0 before the
-       first lock)
+     - [11:0] BCN of the processed crossing now in calibration (held while
+       no processed crossing is in calibration, 0 before the first)
    * - 0x034
      - ORBIT
      - RO
      - 0
-     - [23:0] orbit of the processed crossing now in calibration
+     - [23:0] orbit of the processed crossing now in calibration (held as
+       for BCN)
    * - 0x038
      - HX_CTRL
      - RW
@@ -1717,7 +1720,7 @@ valid while ``pready`` is high.
    * - table read
      - the row is uncorrectable (``prdata`` is 0)
    * - ORBIT_LEN
-     - value below 16
+     - bits [11:0] of the written value (after the byte strobes) below 16
    * - PHI_OFFSET
      - written value (after the byte strobes) of 80 or more
    * - any register or table word
@@ -1733,7 +1736,8 @@ valid while ``pready`` is high.
        pending, the block is unlocked, or a checksum walk holds the table
        request port (see `Walk timing`_)
    * - TABLE_CLEAR
-     - both or neither of ROW and BANK set, or the row is past the table
+     - both or neither of ROW and BANK set, or, with ROW, the row is past the
+       table (BANK ignores the row and table fields)
    * - 0x400 to 0x5FF
      - ``SPY_EN`` = 0 (the window is not mapped, one wait state), or an
        offset that is not a spy register
@@ -2482,7 +2486,8 @@ position), and every counter adds all of them.
      - the cycle of the spy's strobe
 
 CAL datapath reads are issued in cycles ``P0 + k`` (k = 0 to 7, P0 the phase
-0 of the crossing), every CAL position reading its SRAM row k. JET rows are
+0 of the crossing), every CAL position reading its SRAM row k. CAL rows are
+read only for processed crossings. JET rows are
 read only for slots that hold a jet seed, one row per seed, whether or not the
 jet ends up valid. JET position p (the slots with core eta below ``CORE/2``
 for p = 0) reads the seed of block row b and block column c in cycle ``P0 +
