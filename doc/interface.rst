@@ -1354,8 +1354,9 @@ A write updates only strobed bytes. Access: RW read-write, RO read-only
      - LINK_STATUS
      - RO
      - 0
-     - [0] LOCKED (see `Lock`_), [1] SEEKING, [2] EXCHANGE (locked in
-       exchange mode)
+     - [0] LOCKED (see `Lock`_), [1] SEEKING (unlocked, lane words in use
+       and no processed crossing left in the datapath, see `Lock`_),
+       [2] EXCHANGE (locked in exchange mode)
    * - 0x018
      - LANE_MASK_LO
      - RW
