@@ -1273,7 +1273,12 @@ positions. The rules below were settled with the protocol model (see
 
 - Whether a bank is in use is checked in the cycle an access is issued, not
   when the APB transfer started. A read that finds its bank active or
-  draining after a swap is served in phase 8 instead.
+  draining after a swap is served in phase 8 instead. The bank that a swap
+  makes active is in use from the phase 0 of the swap crossing. The check is
+  repeated in every cycle until the read is issued, so a read whose bank
+  stops being in use before its phase 8 turn is read in the first cycle of
+  phases 0 to 7 in which the bank is free (for example ``P0_(s+9) + 1`` at
+  the end of a drain, see `Configuration`_).
 - Corrections found by the maintenance decoder are not queued for write-back.
 - The walk holds the table request port until it has read every row, so a
   table transfer that arrives during a walk waits for it. A new commit starts
@@ -1894,10 +1899,10 @@ access cycle Q returns.
      - First cycle of the new CFG_STATUS
    * - UE, MISMATCH or PAST from the check
      - Q
-     - ``Q + 1``: RESULT set, BUSY 0, WALK_CRC updated
+     - ``Q + 1``: RESULT set, BUSY 0
    * - armed
      - Q
-     - ``Q + 1``: ARMED 1, WALK_CRC updated
+     - ``Q + 1``: ARMED 1
    * - OK (swap)
      - the phase 8 that issues the BC0 crossing of orbit T, Q or later
      - ``P0_s + 1``: RESULT OK, BUSY and ARMED 0, ACTIVE, EPOCH,
@@ -1912,13 +1917,18 @@ access cycle Q returns.
      - ``a + 2`` for a RESYNC write with access cycle a
      - ``a + 3``
 
+A CANCEL with access cycle Q or a RESYNC decided in Q wins over the check.
+WALK_CRC takes the walk's CRC in ``Q + 1`` when the commit has not ended
+before Q, also when a CANCEL or RESYNC ends it in Q, and is otherwise
+unchanged.
+
 A read of CFG_STATUS or WALK_CRC with access cycle t returns the state of
 cycle t. Q is two crossings after ``I_L``, so it falls in the same phase as
 ``I_L`` and never in a phase 8. A commit whose Q comes before the phase 8 that
 issues the BC0 crossing of orbit T arms and swaps at that crossing, and one
 whose Q is in a phase of that crossing or later sees ``O = T`` and fails with
-PAST. After a walk that met an uncorrectable row, the value of WALK_CRC is not
-specified.
+PAST. After a walk that met an uncorrectable row, the CRC that WALK_CRC takes
+from it is not specified.
 
 An uncorrectable shadow row found by a scrub read issued in the phase 8 cycle
 X reaches the commit in cycle ``u = X + 4``, and one found by an APB table
@@ -2108,7 +2118,9 @@ Trigger and freeze
 ~~~~~~~~~~~~~~~~~~
 
 While capture runs and no trigger has been taken, a trigger comes from
-``SPY_CTRL.TRIGGER`` or from an event source enabled in ``SPY_CONFIG``.
+``SPY_CTRL.TRIGGER`` or from an event source enabled in ``SPY_CONFIG``. An
+event whose cycle c is the cycle ``A + 1`` in which the spy takes an ARM does
+not trigger that capture.
 
 .. list-table::
    :header-rows: 1
@@ -2308,7 +2320,8 @@ Events and status
 The spy reports to the monitor with one-cycle strobes: TRIGGERED when the
 trigger crossing is taken, FROZEN when ``FROZEN`` is set, PLAYBACK_DONE when
 playback ends with DONE or STOPPED, and PLAYBACK_ERROR when it ends with
-NO_BCN or RESYNC.
+NO_BCN or RESYNC. Each strobe comes in the first cycle in which
+``SPY_STATUS`` shows the change.
 
 .. list-table:: SPY_STATUS
    :header-rows: 1
@@ -2836,6 +2849,9 @@ Concurrent requests
      - they take turns in phase 8
    * - write-back and a waiting read
      - write-back never takes two phase 8 slots in a row while a read waits
+   * - CANCEL with access cycle Q, or a resync decided in Q, and the check of
+       a commit in Q
+     - the CANCEL or resync wins (see `Walk timing`_)
    * - commit and an uncorrectable shadow row
      - before the decision point the commit fails with UE; from the decision
        point the row belongs to the active bank
