@@ -28,7 +28,8 @@ GRID*GRID/32`` CAL positions, ``EG_SLOTS = TAU_SLOTS = CORE*CORE/4`` and
    * - ``lnk_all_timing``
      - ``dct_timing_t``
      - every cycle: phase of this cycle, and the BCN and orbit of the crossing
-       whose rows are in calibration in this slot; ``running`` while locked
+       whose rows are in calibration in this slot; ``running`` while the
+       slot holds a processed crossing
    * - ``lnk_cal_towers``
      - ``dct_raw_tower_t [TPC]``
      - phases 0 to 7 of slot P0: the grid rows ``(GRID/8)*phase`` onward, row
