@@ -95,6 +95,26 @@ def port_delay_gaps(sdc_path, verilog_path):
     return gaps
 
 
+def clock_period(path):
+    """Period in ps of the one clock that an SDC creates, literal or from a set variable."""
+    if not path.is_file():
+        raise Missing(f"missing {path}")
+    text = path.read_text()
+    periods = re.findall(r"^create_clock\s.*-period\s+(\S+)", text, re.M)
+    if len(periods) != 1:
+        raise Missing(f"{len(periods)} create_clock periods in {path}, expected 1")
+    period = periods[0]
+    if period.startswith("$"):
+        value = re.search(rf"^set {re.escape(period[1:])}\s+(\S+)\s*$", text, re.M)
+        if not value:
+            raise Missing(f"no value of {period} in {path}")
+        period = value.group(1)
+    try:
+        return float(period)
+    except ValueError:
+        raise Missing(f"unparsed clock period {period} in {path}") from None
+
+
 def time_and_memory(path):
     """Wall-clock hours and peak memory in GB of the layout, from GNU time -v."""
     if not path.is_file():
@@ -112,7 +132,7 @@ def time_and_memory(path):
     return seconds / 3600, int(memory.group(1)) / 1024 / 1024
 
 
-def check_unit(build, name, max_cells):
+def check_unit(build, name, max_cells, period):
     unit = build / name
     cells_file = unit / "cells"
     if not cells_file.is_file():
@@ -129,11 +149,15 @@ def check_unit(build, name, max_cells):
     paths, unrouted = read_corners(reports / "6_dct_corners.rpt")
     results = unit / "results" / "asap7" / name / "base"
     gaps = port_delay_gaps(results / "6_final.sdc", results / "6_final.v")
+    # corner_report.tcl times the routed design against 6_final.sdc, which the
+    # flow wrote from the SDC of its own run, so that period is the slack's.
+    timed_period = clock_period(results / "6_final.sdc")
     hours, memory = time_and_memory(unit / "time.log")
     figures = {
         "synth_cells": synth_cells,
         "cells": finish["finish__design__instance__count__stdcell"],
         "area": finish["finish__design__instance__area"],
+        "period": timed_period,
         "drc": route["detailedroute__route__drc_errors"],
         "unrouted": unrouted,
         "paths": paths,
@@ -142,6 +166,8 @@ def check_unit(build, name, max_cells):
     }
 
     failures = []
+    if abs(timed_period - period) > 0.01:
+        failures.append(f"timed at a clock period of {timed_period:g} ps, the SDC now sets {period:g} ps")
     if gaps:
         failures.append(f"{len(gaps)} port delays missing, first {', '.join(gaps[:4])}")
     if figures["drc"] != 0:
@@ -158,27 +184,34 @@ def check_unit(build, name, max_cells):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=Path, required=True, help="build/pnr folder")
+    parser.add_argument("--sdc", type=Path, required=True, help="SDC of the layout units")
     parser.add_argument("--max-cells", type=int, default=40000)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "synth", "placed", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
+    try:
+        period = clock_period(args.sdc)
+    except Missing as problem:
+        print(f"pnr: {problem}")
+        return 1
+
+    header = ("unit", "synth", "placed", "area um2", "clock ps", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
               "unrouted", "hours", "peak GB", "result")
-    print("{:<20} {:>7} {:>7} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>5} {:>7}  {}".format(*header))
+    print("{:<20} {:>7} {:>7} {:>9} {:>8} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>5} {:>7}  {}".format(*header))
     failed = 0
     details = []
     for name in args.units:
         try:
-            figures, failures = check_unit(args.build, name, args.max_cells)
+            figures, failures = check_unit(args.build, name, args.max_cells, period)
         except (Missing, ValueError) as problem:
             figures, failures = None, [str(problem)]
         if figures:
             slacks = [figures["paths"][(check, corner)]["slack"] for corner in CORNERS for check in ("setup", "hold")]
-            print("{:<20} {:>7} {:>7} {:>9.0f} {:>9.1f} {:>8.1f} {:>9.1f} {:>8.1f} {:>5} {:>8} {:>5.2f} {:>7.1f}  {}".format(
-                name, figures["synth_cells"], figures["cells"], figures["area"], *slacks, figures["drc"],
+            print("{:<20} {:>7} {:>7} {:>9.0f} {:>8g} {:>9.1f} {:>8.1f} {:>9.1f} {:>8.1f} {:>5} {:>8} {:>5.2f} {:>7.1f}  {}".format(
+                name, figures["synth_cells"], figures["cells"], figures["area"], figures["period"], *slacks, figures["drc"],
                 figures["unrouted"], figures["hours"], figures["memory"], "FAIL" if failures else "pass"))
         else:
-            print(f"{name:<20} {'-':>7} {'-':>7} {'-':>9} {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>5} {'-':>8} {'-':>5} "
+            print(f"{name:<20} {'-':>7} {'-':>7} {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>5} {'-':>8} {'-':>5} "
                   f"{'-':>7}  FAIL")
         if failures:
             failed += 1
@@ -186,7 +219,7 @@ def main():
 
     for line in details:
         print(line)
-    print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass")
+    print(f"pnr: {len(args.units) - failed} of {len(args.units)} units pass at {period:g} ps")
     return 1 if failed else 0
 
 
