@@ -18,12 +18,16 @@ modules (``SYNTH_HIERARCHICAL=1``). ``SYNTH_CORES`` units run at once. The top
 level is then synthesized with the units as black boxes, and OpenSTA times the
 assembled netlist at the slow corner, so paths between units are timed too.
 The reset net is not buffered before placement, so only data pins are timed.
-The ports get delays of 0.834 ns (max) and 0 (min). ``make synth-lite`` does
-the same for the lite build.
+``syn/dct_top.sdc`` sets a clock period of 2777 ps (360 MHz) and port delays
+of 833.1 ps (max, 30% of the period) and 0 (min). The report prints the
+period it timed at, in its design section and in its last line (``synth:
+setup met at 2777 ps``). ``make synth-lite`` does the same for the lite build.
 
 The figures below come from ``make synth`` with ``SYNTH_CORES=2``, run from
 scratch on the RTL of commit f558494, the first with the halo exchange, which
-took 1 h 12 min and 6.1 GB on a shared machine. The area includes the macros. A unit's slack
+took 1 h 12 min and 6.1 GB on a shared machine. They were timed at a period
+of 2780 ps, before the clock was set to 360 MHz, with the port delays at 30%
+of that period. The area includes the macros. A unit's slack
 is the worst over its endpoints in the assembled design, so its worst path may
 start in another unit. The lite build was last synthesized before the tau
 finder (1,265,285 cells, +692 ps with ``make synth-lite`` on commit 3946c93)
@@ -145,10 +149,10 @@ Method
 
 ``make pnr`` lays out every layout unit at ``CORE=8``, one after another with
 ``PNR_CORES=2`` threads each, and then runs the check. Every unit uses the
-config ``syn/pnr/config.mk`` and the SDC ``syn/pnr/dct_unit.sdc``: a 2.78 ns
-clock, maximum input and output delays of 834 ps (30% of the period) and
-minimum delays of 20 ps at the inputs and 0 at the outputs, on every port,
-with no timing exception.
+config ``syn/pnr/config.mk`` and the SDC ``syn/pnr/dct_unit.sdc``: a clock
+period of 2777 ps (360 MHz), maximum input and output delays of 833.1 ps (30%
+of the period) and minimum delays of 20 ps at the inputs and 0 at the outputs,
+on every port, with no timing exception.
 
 The port delays are timed from the clock pin of one of the unit's own flops
 (the DFF with the lowest instance name, given as ``-reference_pin``). The flop
@@ -205,8 +209,13 @@ report or section, a router DRC violation, an unrouted net, a port of the
 routed netlist without both a minimum and a maximum delay in the final SDC, or
 negative setup or hold slack. The slack is taken from the routed design with
 extracted parasitics at the slow (WC) and the fast (BC) corner by
-``syn/pnr/corner_report.tcl``. A unit that still has more than 40,000 cells
-after synthesis is not placed and fails the check.
+``syn/pnr/corner_report.tcl``, which times it against the unit's final SDC
+(``6_final.sdc``, written by the flow from the SDC of that run). The check
+reads the clock period from that file, prints it with the unit's figures and
+fails the unit when it differs from the period that ``syn/pnr/dct_unit.sdc``
+sets now, so a layout made for an earlier clock never passes at the present
+one. A unit that still has more than 40,000 cells after synthesis is not
+placed and fails the check.
 
 These targets run part of the flow:
 
@@ -230,22 +239,20 @@ These targets run part of the flow:
 Results
 ~~~~~~~
 
-33 of the 39 layout units pass. dct_spy stopped in clock tree synthesis in
-both of its runs, ``dct_lnk_hx`` misses hold at the fast corner by 3.6 ps in
-its first run, and 4 have no finished layout. No other unit has failed its
-check. The figures come from ``make pnr-<unit>`` and ``make
+Each row of the tables below gives the clock period that the unit was timed
+at and the commit of the RTL it was laid out from. The figures at 2780 ps
+were measured before the clock was set to 360 MHz (2777 ps), so ``make
+pnr-check`` now fails those units. Commit 83d42d8 is the first release, and for the units given as
+"83d42d8 or earlier" the exact commit was not recorded.
+
+At 2780 ps, 33 of the 39 layout units passed. dct_spy stopped in clock tree
+synthesis in both of its runs, ``dct_lnk_hx`` missed hold at the fast corner
+by 3.6 ps in its first run, and 4 have no finished layout. No other unit
+failed its check. The figures come from ``make pnr-<unit>`` and ``make
 pnr-check``. The cells are counted after synthesis by ``make
 pnr-synth-<unit>``. Time and memory are those of the layout after
 synthesis, on two threads of a shared machine with two or three units at a
-time, so they vary with the load. ``dct_jet_calib``, ``dct_jet_seed``,
-``dct_jet_pileup`` and ``dct_sum_cordic_met`` were run from the RTL of the
-first release, ``dct_tau_glue`` and ``dct_tau_store_first`` from commit
-2e46728, ``dct_egm_store``, ``dct_egm_cand``, ``dct_sum_cordic_mht`` and
-``dct_jet_strip_sum`` from commit ae38742, dct_cfg from commit 133af72, ``dct_jet_strip_row``, ``dct_tau_store_last``,
-``dct_tau_cand`` and ``dct_tau_column`` from commit e1b2e0d, and
-``dct_jet_strip_tower``, ``dct_cal_glue``, ``dct_sum_glue`` and dct_mon
-from commit 0eaccca, dct_srt and ``dct_lnk_store`` from commit f01e9fc, and ``dct_lnk_lane0``,
-``dct_lnk_align`` and ``dct_lnk_hx`` from commit f558494, which has the halo
+time, so they vary with the load. Commit f558494 is the first with the halo
 exchange. ``dct_lnk_timing`` did not change with the exchange, ``dct_lnk_store``
 changed only in the names of its sizes after its layout, and ``dct_lnk_glue``, the own logic
 of dct_lnk, got the choice between the delayed and the direct core lane words
@@ -287,9 +294,9 @@ legalizer could not place two of them, which the resizer had put above the
 top macro row, outside the core rows. We did not keep that setting, since it
 did not close the unit and would change the clock trees of the two dct_mem
 slices. Both failures come from the floorplan, which leaves no room for
-buffers between the top macro row and the core boundary. The first run used
-the RTL of commit f01e9fc. The second was synthesized from commit acf30c9,
-which gives the same netlist, and continued from the first run's placement
+buffers between the top macro row and the core boundary. The second run was
+synthesized from commit acf30c9, which gives the same netlist as the first,
+and continued from the first run's placement
 (``make pnr-layout-dct_spy``), because the change touched only clock tree
 synthesis, so its time is that of clock tree synthesis alone.
 
@@ -305,6 +312,8 @@ port, with a register path for hop 0, and then one more run.
    :header-rows: 1
 
    * - Layout unit
+     - Clock (ps)
+     - Commit
      - Cells
      - Setup WC (ps)
      - Setup BC (ps)
@@ -316,6 +325,8 @@ port, with a register path for hop 0, and then one more run.
      - Peak memory (GB)
      - Result
    * - ``dct_lnk_lane0``
+     - 2780
+     - f558494
      - 6,038
      - +553.5
      - +858.8
@@ -327,6 +338,8 @@ port, with a register path for hop 0, and then one more run.
      - 2.6
      - pass
    * - ``dct_lnk_align``
+     - 2780
+     - f558494
      - 3,346
      - +431.2
      - +813.4
@@ -338,6 +351,8 @@ port, with a register path for hop 0, and then one more run.
      - 1.8
      - pass
    * - ``dct_lnk_timing``
+     - 2780
+     - 83d42d8 or earlier
      - 697
      - +831.7
      - +983.7
@@ -349,6 +364,8 @@ port, with a register path for hop 0, and then one more run.
      - 1.2
      - pass
    * - ``dct_lnk_hx``
+     - 2780
+     - f558494
      - 3,348
      - +1117.8
      - +1560.4
@@ -360,6 +377,8 @@ port, with a register path for hop 0, and then one more run.
      - 3.1
      - failed, hold at BC from ``lane_data`` into the write port of a delay-line macro
    * - ``dct_lnk_store``
+     - 2780
+     - f01e9fc
      - 26,229
      - +747.1
      - +1345.7
@@ -371,6 +390,8 @@ port, with a register path for hop 0, and then one more run.
      - 10.3
      - pass
    * - ``dct_lnk_glue``
+     -
+     -
      - 11,149
      -
      -
@@ -382,6 +403,8 @@ port, with a register path for hop 0, and then one more run.
      -
      - not laid out
    * - ``dct_cal_layer``
+     - 2780
+     - 83d42d8 or earlier
      - 1,376
      - +708.1
      - +1395.3
@@ -393,6 +416,8 @@ port, with a register path for hop 0, and then one more run.
      - 1.3
      - pass
    * - ``dct_cal_glue``
+     - 2780
+     - 0eaccca
      - 18,531
      - +1033.6
      - +1073.3
@@ -404,6 +429,8 @@ port, with a register path for hop 0, and then one more run.
      - 9.9
      - pass
    * - ``dct_egm_store`` (the two middle slices, ``dct_row_store``)
+     - 2780
+     - ae38742
      - 8,278
      - +323.3
      - +778.3
@@ -415,6 +442,8 @@ port, with a register path for hop 0, and then one more run.
      - 2.9
      - pass
    * - ``dct_egm_store_first`` (laid out from the RTL before the shared row store, whose slice has 6,618 cells)
+     - 2780
+     - 83d42d8 or earlier
      - 7,430
      - +300.7
      - +699.7
@@ -426,6 +455,8 @@ port, with a register path for hop 0, and then one more run.
      - 2.9
      - pass
    * - ``dct_egm_store_last`` (laid out from the RTL before the shared row store, whose slice has 6,618 cells)
+     - 2780
+     - 83d42d8 or earlier
      - 7,430
      - +292.8
      - +722.4
@@ -437,6 +468,8 @@ port, with a register path for hop 0, and then one more run.
      - 2.9
      - pass
    * - ``dct_egm_column``
+     - 2780
+     - 83d42d8 or earlier
      - 14,666
      - +1155.2
      - +1566.8
@@ -448,6 +481,8 @@ port, with a register path for hop 0, and then one more run.
      - 4.6
      - pass
    * - ``dct_egm_cand``
+     - 2780
+     - ae38742
      - 28,489
      - +593.1
      - +1316.6
@@ -459,6 +494,8 @@ port, with a register path for hop 0, and then one more run.
      - 7.3
      - pass
    * - ``dct_egm_glue``
+     - 2780
+     - 83d42d8 or earlier
      - 6,642
      - +1016.2
      - +1060.5
@@ -470,6 +507,8 @@ port, with a register path for hop 0, and then one more run.
      - 9.6
      - pass
    * - ``dct_tau_store_first``
+     - 2780
+     - 2e46728
      - 9,815
      - +342.6
      - +743.7
@@ -481,6 +520,8 @@ port, with a register path for hop 0, and then one more run.
      - 3.3
      - pass
    * - ``dct_tau_store_last``
+     - 2780
+     - e1b2e0d
      - 9,815
      - +304.1
      - +713.7
@@ -492,6 +533,8 @@ port, with a register path for hop 0, and then one more run.
      - 3.3
      - pass
    * - ``dct_tau_column``
+     - 2780
+     - e1b2e0d
      - 20,617
      - +998.7
      - +1533.4
@@ -503,6 +546,8 @@ port, with a register path for hop 0, and then one more run.
      - 5.9
      - pass
    * - ``dct_tau_cand``
+     - 2780
+     - e1b2e0d
      - 12,393
      - +772.1
      - +1382.7
@@ -514,6 +559,8 @@ port, with a register path for hop 0, and then one more run.
      - 3.8
      - pass
    * - ``dct_tau_glue``
+     - 2780
+     - 2e46728
      - 6,747
      - +997.6
      - +1048.3
@@ -525,6 +572,8 @@ port, with a register path for hop 0, and then one more run.
      - 8.7
      - pass
    * - ``dct_jet_strip_row``
+     - 2780
+     - e1b2e0d
      - 19,440
      - +848.2
      - +1458.1
@@ -536,6 +585,8 @@ port, with a register path for hop 0, and then one more run.
      - 5.5
      - pass
    * - ``dct_jet_strip_sum``
+     - 2780
+     - ae38742
      - 16,247
      - +251.8
      - +702.1
@@ -547,6 +598,8 @@ port, with a register path for hop 0, and then one more run.
      - 5.0
      - pass
    * - ``dct_jet_strip_tower``
+     - 2780
+     - 0eaccca
      - 22,684
      - +346.1
      - +715.5
@@ -558,6 +611,8 @@ port, with a register path for hop 0, and then one more run.
      - 6.9
      - pass
    * - ``dct_jet_strip_max``
+     - 2780
+     - 83d42d8 or earlier
      - 11,342
      - +389.5
      - +774.3
@@ -569,6 +624,8 @@ port, with a register path for hop 0, and then one more run.
      - 3.8
      - pass
    * - ``dct_jet_seed``
+     - 2780
+     - 83d42d8
      - 24,259
      - +959.1
      - +1496.7
@@ -580,6 +637,8 @@ port, with a register path for hop 0, and then one more run.
      - 6.3
      - pass
    * - ``dct_jet_pileup``
+     - 2780
+     - 83d42d8
      - 39,006
      -
      -
@@ -591,6 +650,8 @@ port, with a register path for hop 0, and then one more run.
      -
      - not finished, the kernel stopped the router for lack of memory in both runs, at 8.6 and 9.2 GB in the first iteration of detailed routing (30% and 40% done), while other jobs shared the machine
    * - ``dct_jet_calib``
+     - 2780
+     - 83d42d8
      - 12,157
      - +706.0
      - +1391.1
@@ -602,6 +663,8 @@ port, with a register path for hop 0, and then one more run.
      - 4.0
      - pass
    * - ``dct_jet_glue``
+     -
+     -
      - 8,692
      -
      -
@@ -613,6 +676,8 @@ port, with a register path for hop 0, and then one more run.
      -
      - not laid out
    * - ``dct_sum_cordic_met``
+     - 2780
+     - 83d42d8
      - 26,131
      - +1033.9
      - +1533.6
@@ -624,6 +689,8 @@ port, with a register path for hop 0, and then one more run.
      - 6.5
      - pass
    * - ``dct_sum_cordic_mht``
+     - 2780
+     - ae38742
      - 30,174
      - +1024.8
      - +1546.0
@@ -635,6 +702,8 @@ port, with a register path for hop 0, and then one more run.
      - 8.1
      - pass
    * - ``dct_sum_glue``
+     - 2780
+     - 0eaccca
      - 39,633
      - +399.2
      - +1100.7
@@ -646,6 +715,8 @@ port, with a register path for hop 0, and then one more run.
      - 9.5
      - pass
    * - ``dct_mem_slice_cal``
+     - 2780
+     - 83d42d8 or earlier
      - 10,137
      - +391.1
      - +791.7
@@ -657,6 +728,8 @@ port, with a register path for hop 0, and then one more run.
      - 4.7
      - pass
    * - ``dct_mem_slice_jet``
+     - 2780
+     - 83d42d8 or earlier
      - 10,268
      - +438.8
      - +811.1
@@ -668,6 +741,8 @@ port, with a register path for hop 0, and then one more run.
      - 5.9
      - pass
    * - ``dct_mem_maint``
+     - 2780
+     - 83d42d8 or earlier
      - 14,976
      - +373.7
      - +788.1
@@ -679,6 +754,8 @@ port, with a register path for hop 0, and then one more run.
      - 9.0
      - pass
    * - ``dct_mem_glue``
+     -
+     -
      - 8,694
      -
      -
@@ -690,6 +767,8 @@ port, with a register path for hop 0, and then one more run.
      -
      - not laid out
    * - ``dct_cfg``
+     - 2780
+     - 133af72
      - 5,988
      - +454.5
      - +1288.8
@@ -701,6 +780,8 @@ port, with a register path for hop 0, and then one more run.
      - 2.6
      - pass
    * - ``dct_out``
+     - 2780
+     - 83d42d8 or earlier
      - 12,920
      - +859.1
      - +1466.4
@@ -712,6 +793,8 @@ port, with a register path for hop 0, and then one more run.
      - 5.2
      - pass
    * - ``dct_srt``
+     - 2780
+     - f01e9fc
      - 15,915
      - +817.7
      - +1440.9
@@ -723,6 +806,8 @@ port, with a register path for hop 0, and then one more run.
      - 5.4
      - pass
    * - ``dct_mon``
+     - 2780
+     - 0eaccca
      - 24,313
      - +371.7
      - +1187.9
@@ -734,6 +819,8 @@ port, with a register path for hop 0, and then one more run.
      - 7.5
      - pass
    * - ``dct_spy``
+     - 2780
+     - f01e9fc, then acf30c9
      - 37,268
      -
      -
@@ -763,6 +850,8 @@ jobs.
    :header-rows: 1
 
    * - Layout unit
+     - Clock (ps)
+     - Commit
      - Signal ports
      - Cell area (um2)
      - Die side (um)
@@ -771,6 +860,8 @@ jobs.
      - Time
      - Peak memory (GB)
    * - ``dct_lnk_glue``
+     - 2780
+     - 83d42d8 or earlier
      - 20,250
      - 880
      - 349.9
@@ -779,6 +870,8 @@ jobs.
      - 24 min
      - 1.3
    * - ``dct_jet_glue``
+     - 2780
+     - 83d42d8 or earlier
      - 14,296
      - 688
      - 247.6
@@ -787,6 +880,8 @@ jobs.
      - 9 min
      - 0.9
    * - ``dct_mem_glue``
+     - 2780
+     - 83d42d8 or earlier
      - 11,510
      - 820
      - 199.7
