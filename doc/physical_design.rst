@@ -24,14 +24,12 @@ period it timed at, in its design section and in its last line (``synth:
 setup met at 2777 ps``). ``make synth-lite`` does the same for the lite build.
 
 The figures below come from ``make synth`` with ``SYNTH_CORES=2``, run from
-scratch on the RTL of commit f558494, the first with the halo exchange, which
-took 1 h 12 min and 6.1 GB on a shared machine. They were timed at a period
-of 2780 ps, before the clock was set to 360 MHz, with the port delays at 30%
-of that period. The area includes the macros. A unit's slack
+scratch on the RTL of commit 4c02d4f at 2777 ps, which took 20 min and 6.1 GB
+beside four layouts. The area includes the macros. A unit's slack
 is the worst over its endpoints in the assembled design, so its worst path may
 start in another unit. The lite build was last synthesized before the tau
-finder (1,265,285 cells, +692 ps with ``make synth-lite`` on commit 3946c93)
-and has not been run again.
+finder (1,265,285 cells, +692 ps at 2780 ps with ``make synth-lite`` on commit
+3946c93) and has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -47,61 +45,61 @@ and has not been run again.
      - 51,044
      - 17 fakeregfile_64x64
      - 45,048
-     - +258
+     - +255
    * - dct_cal
      - 233,498
      - 12,799
      -
      - 27,858
-     - +1558
+     - +1555
    * - dct_egm
      - 225,668
      - 14,658
      -
      - 27,087
-     - +1601
+     - +1597
    * - dct_tau
      - 125,380
      - 8,898
      -
      - 15,387
-     - +1376
+     - +1373
    * - dct_jet
      - 328,992
      - 30,642
      -
      - 41,271
-     - +1643
+     - +1640
    * - dct_sum
      - 173,377
      - 7,097
      -
      - 19,378
-     - +1553
+     - +1550
    * - dct_srt
      - 69,453
      - 5,742
      -
      - 8,292
-     - +1581
+     - +1578
    * - dct_out
      - 14,734
      - 3,746
      -
      - 2,378
-     - +1400
+     - +1397
    * - dct_mem
      - 242,289
      - 24,111
      - 40 fakeram7_64x256
      - 93,537
-     - +1257
+     - +1254
    * - dct_cfg
-     - 6,796
+     - 6,512
      - 678
      -
-     - 826
-     - +766
+     - 810
+     - +833
    * - dct_mon
      - 33,751
      - 3,599
@@ -113,19 +111,19 @@ and has not been run again.
      - 6,613
      - 27 fakeram7_256x256, 3 fakeram_256x128, 1 fakeram7_2048x39
      - 89,383
-     - +1401
+     - +1388
    * - dct_top, full build
-     - 1,809,371
+     - 1,809,087
      - 169,629
      - 88
-     - 374,683
-     - +258
+     - 374,666
+     - +255
 
-No endpoint fails setup. The worst path (+258 ps) runs from the mode flop of
+No endpoint fails setup. The worst path (+255 ps) runs from the mode flop of
 the link's exchange setting through the choice of the next hop into the read
 address of the 17 delay-line macros, which the RAM needs a cycle ahead. Before
-the exchange the worst path was the APB address into dct_cfg_swap (+885 ps on
-commit 4b0a79f, +766 ps now). dct_lnk grew by 87,058 cells and 16,411 flops
+the exchange the worst path was the APB address into dct_cfg_swap (+885 ps at
+2780 ps on commit 4b0a79f, +833 ps now). dct_lnk grew by 87,058 cells and 16,411 flops
 with the exchange, most of them the six deskew stages that every lane gained
 (taps 0 to 10). The smaller dct_tau comes from its one datapath per 2 x 2
 block.
