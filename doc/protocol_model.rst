@@ -106,6 +106,14 @@ last 3 crossings and reads the bank tagged 3 crossings earlier
 (``JET_LAG``). ``JET_READ_XING`` in ``dct_pkg`` is the same figure, and the
 ``dct_sum`` checker asserts that the calibrated jets arrive on that schedule.
 
+A swap is made at the start of its phase 0 step, before the slice and the
+shadow side act in that cycle. The swap crossing is therefore tagged with the
+new bank, and every shadow-side check in that phase 0 finds both banks in use
+(decision 1). In the JET slice a shadow-side read of the new bank in that
+cycle would meet no datapath read, since the JET positions read the new bank
+only 3 crossings later. The in-use assertion below finds it there, and the
+one-access check does not.
+
 The codec is abstracted to the three outcomes. A soft upset makes a row
 correctable until it is written. A stuck cell makes it correctable again after
 every write, which is what keeps the write-back register busy. A burst makes
@@ -152,10 +160,11 @@ Properties
    * - Reads return the right data
      - Every datapath and APB read that is not uncorrectable returns the ghost
        value.
-   * - No crossing reads a bank that is being written
-     - A shadow-side write asserts that neither the active bank nor the tag of
-       any crossing that still has reads to do names its bank. Every SRAM
-       asserts one access a cycle.
+   * - No shadow-side access to a bank in use
+     - Every shadow-side access in phases 0 to 7 (read-modify-write read and
+       write, APB read, row and bank clear, walk read) asserts that its bank
+       is neither active nor draining and that no crossing that still has
+       reads to do is tagged with it. Every SRAM asserts one access a cycle.
    * - The pointer moves only at an armed BC0 or at the BC0 after an accepted
        ROLLBACK
      - Checked at every flip, together with the next property.
@@ -243,37 +252,37 @@ reached every cover.
    * - ``cal``
      - 6,799,060
      - 46,600,172
-     - 173 s
-     - 309 s
+     - 193 s
+     - 464 s
      - 0.59 GB
      - no error
    * - ``jet``
      - 7,155,828
      - 49,055,084
-     - 188 s
-     - 236 s
+     - 217 s
+     - 347 s
      - 0.59 GB
      - no error
    * - ``cal_two_upsets``
      - 4,314,083
      - 21,720,397
-     - 99 s
-     - 117 s
+     - 106 s
+     - 185 s
      - 0.34 GB
      - no error
    * - ``jet_two_upsets``
      - 4,378,043
      - 22,067,845
-     - 96 s
-     - 120 s
+     - 109 s
+     - 202 s
      - 0.34 GB
      - no error
 
-The runs were made one after the other, beside one scratch run of the model,
-on a machine shared with other jobs at a load of 14 to 19 on 8 threads. The
-CPU time is the figure to compare with the five-minute limit. All four
-together take about 9 minutes of CPU time. The ``jet`` run is the closest to
-the limit, 112 s under it. Letting the walk of an ended commit run on
+The runs were made one after the other, beside short scratch runs of the
+model, on a machine shared with other jobs at a load of 12 to 17 on 8
+threads. The CPU time is the figure to compare with the five-minute limit.
+All four together take about 10.5 minutes of CPU time. The ``jet`` run is
+the closest to the limit, 83 s under it. Letting the walk of an ended commit run on
 (decision 3) adds about 10% to the states of the runs with reset and about
 20% to the two-upset runs. With decision 10 taken out the ``cal`` run stops
 at its counterexample after 50 s.
@@ -364,7 +373,9 @@ here.
 1. A shadow-side access checks the pointer and the drain in the cycle it
    issues, not when the APB transfer starts. An APB read that was accepted for
    a phase 0 to 7 slot of the shadow bank and finds that bank active or in use
-   after a swap is served in phase 8 instead.
+   after a swap is served in phase 8 instead. The swap crossing reads the new
+   bank from its phase 0, so both banks are in use in that cycle, although
+   the pointer register of the design moves only at its end.
 2. A pending write-back is discarded when its SRAM receives any other write
    (read-modify-write, row or bank clear) before the write-back is performed.
    The rule that drops a correction whose SRAM was written after its read
@@ -468,7 +479,8 @@ Every fault in the table below was found, and one more, described after the
 table, was not. The first six were run on the single-run model with both
 slice kinds, and not on the runs of this page. The next two were run on the
 ``cal_two_upsets`` and ``cal`` runs with a write-back bound of 4 crossings
-instead of 3, and the last two on the ``jet_two_upsets`` run.
+instead of 3, the next two on the ``jet_two_upsets`` run, and the last one
+on the ``cal`` and ``jet`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -509,14 +521,28 @@ instead of 3, and the last two on the ``jet_two_upsets`` run.
      - one access a cycle per SRAM
      - 5
    * - A drain of 2 crossings at the JET lag of 3
-     - one access a cycle per SRAM (an APB table write to the old bank is
-       accepted when the drain ends, and its read-modify-write read meets the
-       JET read for the last crossing tagged with that bank)
+     - no shadow-side access to a bank in use (an APB table write to the old
+       bank is accepted when the drain ends, and its read-modify-write read
+       issues while the last crossing tagged with that bank still has its JET
+       reads to do)
      - 32
    * - A drain of 3 crossings at a JET lag of 4
-     - one access a cycle per SRAM (the same, with the first read of a commit
-       walk)
+     - no shadow-side access to a bank in use (the same, with the first read
+       of a commit walk)
      - 40
+   * - The shadow-side in-use check sees the pointer and the drain as they
+       were before the swap of its phase 0
+     - no shadow-side access to a bank in use (a commit to bank B arms in the
+       decision phase 8, an APB read of a row of B arrives in the same phase
+       8, and the read issues in the phase 0 of the BC0 crossing, which is
+       already tagged with B)
+     - 13
+
+The last fault is caught in both runs by the in-use assertion. Without that
+assertion on reads the ``cal`` run still finds it in 13 steps as two accesses
+to one SRAM, because the CAL datapath reads B in the same cycle, but the
+``jet`` run passes with it (7,195,316 states, no error). On these two runs,
+taking decision 1 out of the model gives the same 13-step trace.
 
 The planted fault that was not found is a reset that leaves the write-back
 register full. It passes the ``cal`` run (6,131,620 states, no error),

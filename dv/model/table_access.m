@@ -179,6 +179,17 @@ begin
   return found;
 end;
 
+-- A bank is in use while it is active, draining or tagged by a crossing that still reads it.
+function in_use(bank: bank_t): boolean;
+begin
+  return read_by_datapath(bank) | shadow_in_use();
+end;
+
+procedure shadow_side_check(bank: bank_t);
+begin
+  assert !in_use(bank) "shadow-side access to a bank in use in a data cycle";
+end;
+
 procedure use_port(bank: bank_t);
 begin
   assert !busy[bank] "two accesses to one SRAM in one cycle";
@@ -228,7 +239,7 @@ end;
 
 procedure shadow_write(bank: bank_t; row: row_t; value: value_t);
 begin
-  assert !read_by_datapath(bank) "shadow-side write to a bank the datapath reads";
+  shadow_side_check(bank);
   sram_write(bank, row, value);
   expected[bank][row] := value;
   shadow_dirty := true;
@@ -374,6 +385,7 @@ begin
     if !apb.in_phase8 then
       if apb.op = TABLE_WRITE then
         if apb.step = TO_ISSUE then
+          shadow_side_check(apb.bank);
           issue_read(maintenance_pipe, RMW_READ, apb.bank, apb.row);
           apb.step := IN_DECODE;
         elsif apb.step = TO_WRITE then
@@ -382,6 +394,7 @@ begin
         end;
       elsif apb.op = TABLE_READ then
         if apb.step = TO_ISSUE then
+          shadow_side_check(apb.bank);
           issue_read(maintenance_pipe, APB_READ, apb.bank, apb.row);
           apb.step := IN_DECODE;
         end;
@@ -402,6 +415,7 @@ begin
   -- The walk of an ended commit only takes its port slots, and nothing counts its results.
   if walk_holds_port() then
     assert walk_bank != pointer & !shadow_in_use() "walk holds the port but cannot read its bank";
+    shadow_side_check(walk_bank);
     if commit = COMMIT_WALK then
       issue_read(maintenance_pipe, WALK_READ, walk_bank, walk_issued);
     else
@@ -559,6 +573,8 @@ begin
     busy[b] := false;
   end;
 
+  -- The swap comes before the shadow-side checks of its phase 0, because that
+  -- crossing already reads the new bank. Both banks are in use in that cycle.
   if phase = 0 then
     crossing_start();
   end;

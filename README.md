@@ -192,7 +192,7 @@ gone. The test plan (Cover points) gives the details.
 | Bank swap atomic, drain of 9 crossings, one bank per crossing | proved | proved without a bound (abc pdr) on dct_cfg_swap with dct_cal at CORE 8 (towers and table data tied to zero): the pointer moves only at an armed BC0 or a rollback's BC0, every CAL read of a crossing and the tag of each of its row groups use the bank that is active from its phase 0, and the read request that dct_cal registers a cycle ahead equals the one the live phase gives (run on commit 7d738f2) | `make formal` (`formal-swap`) |
 | Bank tag through the units after dct_cal | proved at a small size | proved without a bound (abc pdr) at CORE 8 for each of dct_egm, dct_tau, dct_jet and dct_sum behind dct_cal, with a free active bank and free parameters: 16 stages run exactly in their cycles of the crossing schedule and select the parameters and JET bank of the crossing's tag, and the sums carry the MET result of the crossing's own rows (run on commit 13fbcb9). The same stages run as bound assertions in the top-level tests of every build that has the unit | `make formal` (`formal-tag`) |
 | Alignment lock within a bound | proved | in both alignment modes, lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to S, free mask, resync, FORCE_LOCK and drain, and at the BCN 0 relock every unmasked lane takes its tap in 0 to 2S, a lane absent at the lock joining at tap 2S included, all without a bound (k-induction with lemmas) | `make formal` (`formal-align`) |
-| Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 173 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 188 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 99 s and 96 s). A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
+| Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 193 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 217 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 106 s and 109 s). No shadow-side access in a data cycle reaches a bank in use, the new bank included in the phase 0 of a swap crossing. A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 40 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder, one for its list in the sorter, and m40 to m43 on the lines of the halo exchange), 20 control and 20 datapath. Clean-clone `.ci/run` on commit 4c98963: 35 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived, and m25 stale because its line had moved. With its line number corrected, m25 was killed by `make mutants MUTANT_IDS=m25` | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (957 of 961 points), branches 99.8% (975 of 977), 118 of 118 cover points hit, over the 202 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 4c98963 pinned to two cores, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7, 360 MHz | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner | 33 of the 39 layout units pass. `dct_spy` stopped in clock tree synthesis in both of its runs, `dct_lnk_hx` misses hold at BC by 3.6 ps in its first run, and 4 have no finished layout. Over the 33 the smallest setup slack is +251.8 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +5.5 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. `dct_lnk_lane0` and `dct_lnk_align` pass again with the halo exchange, and `dct_lnk_store` passes in its second run. Per unit in Physical design, Layout | `make pnr` |
