@@ -259,6 +259,6 @@ entries.
 | The number of CAL positions and CAL rows is derived again in several modules | dct_cal, dct_mem, dct_mem_maint, dct_cfg, dct_top and their checkers compute `GRID * GRID / 32` or `GRID * GRID / 4` themselves, and `dct_cfg_chk` computes `GRID`, where every other size now comes from `grid_edge`, `lane_count`, `towers_per_cycle`, `rows_per_step` and `rows_per_group` in dct_pkg. The unit testbenches compute the geometry themselves. |
 | The bank tag proofs follow a crossing by its schedule, at CORE 8 only | They prove that dct_egm, dct_tau, dct_jet and dct_sum select the parameters and the JET bank of a crossing's tag in exactly the cycles that the schedule gives them, but that a stage holds that crossing's data is proved only for the MET result of dct_sum and otherwise rests on the model comparison of the top-level tests. CORE 16 runs only in simulation, and that the parameters of a bank in use stay unchanged is left to dct_cfg. |
 | The bank tag proofs and the codec checkers repeat some code | The four unit harnesses of the bank tag proofs repeat their set-up. `dct_tag_chk` and the proofs' property module share `dct_tag_window` but repeat its instance and port list, and `dct_rs_dec_chk`, `dct_rs_update_chk` and the codec proof each keep their own `row_data`, as the `duplicates` tool lists. The syndrome masks of the two checkers come from `dct_rs_chk_pkg`. |
-| The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. |
+| The protocol model leaves out parts of the design | Some are simplifications, such as a second slice sharing the maintenance decoder, the banked parameters, the epoch and the output frame. The two-upset runs also leave out reset, table reads, row clears, ROLLBACK and every pair of upsets but a stuck cell and one more upset, because each run of `make model` must finish in five minutes of CPU time on one thread. The model ends a drain inside the step of the last drain phase 0, one cycle before the specification frees the old bank, so its check that no shadow-side access reaches a bank in use does not cover that one cycle. |
 | Coverage counts only the top-level tests, and some line and branch points are excluded | The unit tests do not run on coverage builds. The exclusions are constant functions that run only at elaboration, `return` arms of dct_spy_ring that Verilator 5.052 cannot count, the arms of the tied-high enables of the exchange repeater and delay line, and the arms of the two-port RAM model that its one instance, which reads and writes in every cycle, never takes, each with its reason in `dv/coverage/exclusions.tsv`. No cover point counts a counter that saturates, although `top_saturate_clear_*` reach it. |
 | A few coverage points came out differently in two builds of the same RTL | 66 of 4,598 points switched between hit and missed between the CORE 8 testbench and a build of it with `-fno-inline`. The cause, probably the random initial state of the two binaries, was not found. |
