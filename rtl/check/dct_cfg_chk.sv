@@ -67,11 +67,12 @@ module dct_cfg_chk
   a_done_only_for_req :
   assert property (@(posedge clk) disable iff (!rst_n) mem_cfg_rsp.done |-> cfg_mem_req.valid);
 
-  // Nothing writes a bank in use
+  // Nothing writes a bank in use. The tag bank counts besides the pointer,
+  // which shows the new bank only after the phase 0 of the swap crossing.
   a_write_to_shadow_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cfg_mem_req.valid && (cfg_mem_req.op != TBL_OP_READ)) |->
-      ((cfg_mem_req.bank != active_bank) && !shadow_in_use));
+      ((cfg_mem_req.bank != active_bank) && (cfg_mem_req.bank != cfg_cal_bank) && !shadow_in_use));
 
   // The bank of the crossing in calibration is in use, also in the phase 0 of
   // the swap crossing, before the pointer has moved
