@@ -1405,8 +1405,10 @@ and U give the outcome of a write there.
 
 ``dv/unit/cfg`` runs dct_cfg at CORE 8 with the link, table and window
 ports driven by the testbench, and moves the edge of ``lnk_cfg_locked``
-against one transfer, a cycle per run. The bound checkers of both units
-are built in.
+against one transfer, a cycle per run. In its swap rounds the testbench
+stands in for dct_mem, ends each checksum walk five cycles after its
+request and holds a table read at the port across the swap. The bound
+checkers of both units are built in.
 
 The fall of LOCKED is pinned by the three together. ``top_lock_fall_*``
 sees the RESULT RESYNC first in ``a + 3`` on ``irq``, ``swap_unit`` shows
@@ -1470,6 +1472,12 @@ access cycle. A fall one cycle early or late fails ``top_lock_fall_*``.
    * - ``resync_strobe`` (``cfg_unit``)
      - a RESYNC write with access a drives ``cfg_lnk_resync`` in ``a + 1``
        only, the cycle in which the resync takes effect
+   * - ``in_use_commit_*``, ``in_use_rollback_*`` (``cfg_unit``)
+     - a read of JET_A (``new``) or JET_B (``old``) with access cycle
+       ``P0_s - 4`` to ``P0_s - 2``, held at the table port until
+       ``P0_s + 3``, across a commit or rollback that makes bank A active
+       again after a first commit has drained: ``in_use`` 0 before ``P0_s``
+       and 1 from ``P0_s`` on for bank A, and 1 in every cycle for bank B
 
 The swap rounds do not reach the end of the window in which a walk keeps an
 uncorrectable row (``I_L + 5``), because the cycle of ``mem_cfg_walk`` that

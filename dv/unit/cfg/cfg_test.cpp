@@ -1,4 +1,4 @@
-// Register file of dct_cfg at the rise and fall of LOCKED
+// Register file of dct_cfg at the rise and fall of LOCKED and across a bank swap
 #include <cstdint>
 #include <cstdio>
 #include <functional>
@@ -23,6 +23,25 @@ constexpr uint32_t HX_CTRL_RESET = 0x000000FFu;
 constexpr uint32_t HX_CTRL_MASK = 0x001FFFFFu;
 constexpr uint32_t LINK_STATUS_EXCHANGE = 1u << 2;
 
+// Table port fields of dct_tbl_req_t, dct_tbl_rsp_t and dct_walk_rsp_t
+constexpr int REQ_VALID_BIT = 53;
+constexpr int REQ_OP_LSB = 50;
+constexpr int REQ_BANK_BIT = 48;
+constexpr int REQ_IN_USE_BIT = 47;
+constexpr int DONE_BIT = 33;
+constexpr uint32_t OP_READ = 0;
+constexpr uint32_t OP_WALK = 4;
+constexpr uint64_t WALK_CYCLES = 5;
+constexpr uint64_t TABLE_CYCLES = 2;
+constexpr uint32_t TABLE_WORD = 0x5EC0DA7Au;
+
+struct Port {
+  bool valid = false;
+  uint32_t op = 0;
+  bool bank = false;
+  bool in_use = false;
+};
+
 struct Response {
   bool slverr = false;
   uint32_t rdata = 0;
@@ -39,6 +58,9 @@ class Bench {
     errors_at_start_ = context->errorCount();
     reset();
   }
+
+  // assertion messages carry the bench cycle, and the next round starts at 0
+  ~Bench() { context_->time(0); }
 
   bool locked(uint64_t t) const { return rises ? t >= edge : t < edge; }
 
@@ -89,12 +111,20 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   const std::vector<bool>& resync_seen() const { return resync_seen_; }
   const std::vector<uint32_t>& hx_ctrl_seen() const { return hx_ctrl_seen_; }
+  const Port& port(uint64_t t) const { return port_seen_.at(t); }
   void set_exchange(bool exchange) { top_->lnk_cfg_exchange = exchange; }
 
   bool rises = false;
   uint64_t edge = ~uint64_t{0};
   int checks = 0;
   int failures = 0;
+
+  // Table port, answered only when table_port is set. A walk ends WALK_CYCLES
+  // after its request with walk_state, and a table transfer in the first cycle
+  // from both TABLE_CYCLES after its request and table_hold.
+  bool table_port = false;
+  uint32_t walk_state = 0;
+  uint64_t table_hold = 0;
 
  private:
   void reset() {
@@ -144,8 +174,11 @@ class Bench {
     top_->lnk_cfg_issue_orbit = orbit;
     top_->lnk_cfg_locked = locked(t);
     top_->mem_all_clear_done = t >= 2;
+    top_->mem_cfg_rsp = 0;
+    top_->mem_cfg_walk = 0;
     top_->clk = 0;
     top_->eval();
+    answer_table(t);
     if (phase == 8) {
       next_running_ = issue;
       next_bcn_ = issue ? bcn : bcn_;
@@ -158,7 +191,26 @@ class Bench {
     return top_->pready;
   }
 
+  void answer_table(uint64_t t) {
+    uint64_t request = top_->cfg_mem_req;
+    port_now_.valid = (request >> REQ_VALID_BIT) & 1;
+    port_now_.op = static_cast<uint32_t>(request >> REQ_OP_LSB) & 7u;
+    port_now_.bank = (request >> REQ_BANK_BIT) & 1;
+    port_now_.in_use = (request >> REQ_IN_USE_BIT) & 1;
+    if (port_now_.valid && !port_busy_) port_from_ = t;
+    bool walk = port_now_.op == OP_WALK;
+    port_done_ = table_port && port_now_.valid &&
+                 (walk ? t >= port_from_ + WALK_CYCLES : t >= port_from_ + TABLE_CYCLES && t >= table_hold);
+    if (!port_done_) return;
+    top_->mem_cfg_rsp = (uint64_t{1} << DONE_BIT) | (walk ? 0u : TABLE_WORD);
+    if (walk) top_->mem_cfg_walk = (uint64_t{1} << DONE_BIT) | walk_state;
+    top_->eval();
+  }
+
   void clock() {
+    context_->time(cycle_);
+    port_seen_.push_back(port_now_);
+    port_busy_ = port_now_.valid && !port_done_;
     resync_seen_.push_back(top_->cfg_lnk_resync);
     hx_ctrl_seen_.push_back(top_->cfg_lnk_hx_tx_en | (uint32_t{top_->cfg_lnk_hx_rx_en} << 8) |
                             (uint32_t{top_->cfg_lnk_hx_hop} << 16));
@@ -188,11 +240,112 @@ class Bench {
   uint32_t next_orbit_ = 0;
   std::vector<bool> resync_seen_;
   std::vector<uint32_t> hx_ctrl_seen_;
+  Port port_now_;
+  bool port_busy_ = false;
+  bool port_done_ = false;
+  uint64_t port_from_ = 0;
+  std::vector<Port> port_seen_;
 };
 
 std::string offset_name(int d) { return d < 0 ? "t-" + std::to_string(-d) : "t+" + std::to_string(d); }
 
 constexpr uint64_t kAccess = 100;
+
+// Swaps at the BC0 crossings 20 (orbit 0x41) and 40 (orbit 0x42)
+constexpr uint64_t DRAIN_XINGS = 9;
+constexpr uint64_t kFirstSwap = 20;
+constexpr uint64_t kSecondSwap = 40;
+constexpr uint32_t kFirstOrbit = 0x41;
+constexpr uint32_t kSecondOrbit = 0x42;
+
+uint64_t phase0(uint64_t j) { return PHASES * j + 1; }
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08X", value);
+  return text;
+}
+
+// COMMIT_CRC of a walk that ends in the given register state, followed by the
+// shadow PARAM block at its reset values with a new EPOCH
+uint32_t commit_crc(uint32_t state, uint32_t epoch) {
+  const uint32_t words[] = {epoch, 4, 0x10, 0x20, 8, 0x60, 1, 16, 0, 8, 8, 0x20};
+  uint32_t crc = state;
+  for (uint32_t word : words) {
+    for (int byte = 0; byte < 4; ++byte) {
+      crc ^= (word >> (8 * byte)) & 0xFFu;
+      for (int i = 0; i < 8; ++i) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+    }
+  }
+  return ~crc;
+}
+
+// A commit of the shadow bank (1 = B) with access cycles from a to a + 9
+void commit_shadow(Bench& bench, uint64_t access, bool bank, uint32_t orbit, uint32_t epoch) {
+  uint16_t param = bank ? DCT_REG_PARAM_B : DCT_REG_PARAM_A;
+  Response write = bench.apb(access, static_cast<uint16_t>(param + DCT_PAR_EPOCH), true, epoch);
+  bench.check(!write.slverr, "shadow EPOCH write refused");
+  bench.apb(access + 3, DCT_REG_COMMIT_CRC, true, commit_crc(bench.walk_state, epoch));
+  bench.apb(access + 6, DCT_REG_COMMIT_ORBIT, true, orbit);
+  Response command = bench.apb(access + 9, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT);
+  bench.check(!command.slverr, "COMMIT refused");
+}
+
+void expect_status(Bench& bench, uint64_t access, uint32_t mask, uint32_t want, const std::string& what) {
+  Response status = bench.apb(access, DCT_REG_CFG_STATUS, false);
+  bench.check((status.rdata & mask) == want, "CFG_STATUS " + hex(status.rdata) + " " + what);
+}
+
+// A read of JET_A or JET_B with access cycle P0_s + d, held at the table port
+// until P0_s + 3, around the swap at crossing 40 that makes bank A active again.
+// Bank A is in use from P0_s, and bank B all along, as active and then draining.
+void read_across_swap(Bench& bench, bool rollback, bool read_new, int d) {
+  bench.table_port = true;
+  bench.walk_state = 0x1D0F5A3Cu;
+  uint64_t first = phase0(kFirstSwap);
+  uint64_t swap = phase0(kSecondSwap);
+
+  // bank B active, drain over
+  commit_shadow(bench, 10, true, kFirstOrbit, 0x21);
+  expect_status(bench, 100, DCT_CFG_STATUS_ARMED, DCT_CFG_STATUS_ARMED, "without ARMED before the first swap");
+  uint32_t idle = DCT_CFG_STATUS_ACTIVE | DCT_CFG_STATUS_SHADOW_IN_USE | DCT_CFG_STATUS_BUSY;
+  expect_status(bench, phase0(kFirstSwap + DRAIN_XINGS) + 1, idle, DCT_CFG_STATUS_ACTIVE,
+                "after the drain of the first swap");
+
+  // second swap, back to bank A
+  if (rollback) {
+    Response command = bench.apb(first + 90, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+    bench.check(!command.slverr, "ROLLBACK refused");
+    expect_status(bench, swap - 20, DCT_CFG_STATUS_ROLLBACK_PENDING, DCT_CFG_STATUS_ROLLBACK_PENDING,
+                  "without ROLLBACK_PENDING");
+  } else {
+    commit_shadow(bench, first + 90, false, kSecondOrbit, 0x42);
+    expect_status(bench, swap - 20, DCT_CFG_STATUS_ARMED, DCT_CFG_STATUS_ARMED, "without ARMED");
+  }
+
+  bench.table_hold = swap + 3;
+  bool bank = !read_new;
+  uint16_t address = static_cast<uint16_t>((bank ? DCT_WIN_JET_B : DCT_WIN_JET_A) + 5 * DCT_ROW_STRIDE + 8);
+  uint64_t access = swap + d;
+  Response read = bench.apb(access, address, false);
+  bench.check(!read.slverr && read.rdata == TABLE_WORD, "table read returns " + hex(read.rdata));
+  bench.check(bench.port(swap).valid && bench.port(swap).op == OP_READ && bench.port(swap).bank == bank,
+              "the read does not wait at the table port in P0_s");
+  for (uint64_t t = access; t < read.ready; ++t) {
+    const Port& port = bench.port(t);
+    if (!port.valid) continue;
+    bool want = read_new ? t >= swap : true;
+    bench.check(port.in_use == want, "in_use " + std::to_string(port.in_use) + " in P0_s" +
+                                         (t < swap ? "-" : "+") + std::to_string(t < swap ? swap - t : t - swap) +
+                                         ", expected " + std::to_string(want));
+  }
+
+  uint32_t result = rollback ? DCT_RESULT_ROLLBACK : DCT_RESULT_OK;
+  Response status = bench.apb(read.ready + 2, DCT_REG_CFG_STATUS, false);
+  bench.check((status.rdata & (DCT_CFG_STATUS_ACTIVE | DCT_CFG_STATUS_SHADOW_IN_USE)) == DCT_CFG_STATUS_SHADOW_IN_USE &&
+                  DCT_CFG_STATUS_RESULT(status.rdata) == result,
+              "CFG_STATUS " + hex(status.rdata) + " after the second swap");
+}
 
 using Round = std::function<void(Bench&)>;
 
@@ -315,6 +468,17 @@ std::vector<std::pair<std::string, Round>> rounds() {
       access += 10;
     }
   });
+
+  // A table read waiting at the port across a commit swap and a rollback swap
+  for (bool rollback : {false, true}) {
+    for (bool read_new : {true, false}) {
+      for (int d : {-4, -3, -2}) {
+        std::string name = std::string("in_use_") + (rollback ? "rollback_" : "commit_") +
+                           (read_new ? "new_" : "old_") + "P0s" + std::to_string(d);
+        list.emplace_back(name, [rollback, read_new, d](Bench& bench) { read_across_swap(bench, rollback, read_new, d); });
+      }
+    }
+  }
   return list;
 }
 
@@ -336,6 +500,6 @@ int main(int argc, char** argv) {
                 bench.checks, bench.failures, bench.assertion_errors());
     ok ? ++passed : ++failed;
   }
-  std::printf("dct_cfg at LOCKED: %d passed, %d failed\n", passed, failed);
+  std::printf("dct_cfg register file: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
