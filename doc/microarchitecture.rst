@@ -415,6 +415,13 @@ from being issued, so nothing swaps. The decision is registered, so the
 orbit compare ends in a flop. ``cfg_cal_bank`` is the pointer XOR that flop,
 kept in a flop of its own that is loaded with the decision.
 
+The pointer itself moves only at the end of the swap crossing's phase 0, a
+cycle after ``cfg_cal_bank``. dct_cfg therefore marks every table request as
+in use in that cycle, whatever its bank, so the maintenance engine leaves a
+read of the new bank waiting for a phase 8 turn. Shadow writes and clears
+cannot meet that cycle, because the pending commit or rollback still locks
+the shadow there.
+
 The CAL read request reaches dct_mem straight from flops. dct_cal forms
 ``en`` and ``row`` a cycle ahead from the phase, ``lnk_cal_xing.valid`` and
 ``lnk_cal_issue``, and its ``bank`` is ``cfg_cal_bank`` without any gate.
