@@ -568,6 +568,15 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        ``P0 + 79``. Each read is checked against the rule in the test as well
      - none
      - CORE 8
+   * - ``top_link_orbit_preset``
+     - ORBIT_PRESET written with every access cycle from ``H + 7`` to
+       ``H + 12`` of a relock after a RESYNC, each time over a value of its
+       own written earlier; ORBIT in the lock orbit and after the wrap into
+       the next one, and the orbit in every output header up to BCN 1 of the
+       next orbit, show the new value exactly when ``A <= H + 10``, checked
+       in the test as well
+     - none
+     - full, CORE 8
    * - ``top_timing_mask_checks``
      - LANE_MASK of one lane set with every access cycle from ``A_n - 6`` to
        ``A_n + 6`` and cleared with the same offset from ``A_(n+2)``; the

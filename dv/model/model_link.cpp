@@ -182,6 +182,9 @@ void DctModel::cycle(const LaneInputs& inputs) {
   if (clear_done_) {
     // link, from the first lane cycle after the clear
     if (locked_) {
+      // The lock orbit is ORBIT_PRESET of H + 11, held in the step of H + 12
+      // and so known before crossing 1 starts in R + 9.
+      if (now_ == lock_cycle_ + 1) orbit_ = orbit_preset_;
       push_deskew();
       // L_n is the ORBIT_LEN of cycle R_n - 3, which cycle() sees in R_n - 2
       if (now_ + 2 == lock_r_ + 9 * next_crossing_) next_orbit_len_ = orbit_len_;
@@ -316,7 +319,6 @@ void DctModel::decide_lock() {
   }
   locked_ = true;
   bcn_ = 0;
-  orbit_ = orbit_preset_;
   next_crossing_ = 1;
   arriving_.clear();
   lock_cycle_ = collect_start_ + 11;

@@ -1,4 +1,4 @@
-// Top-level tests of the link timing at the end of the post-reset clear and of ORBIT_LEN writes
+// Top-level tests of the link timing at the end of the post-reset clear and of ORBIT_LEN and ORBIT_PRESET writes
 
 #include <algorithm>
 #include <cstdio>
@@ -522,6 +522,61 @@ void reads_at_resync(Bench& bench) {
   }
 }
 
+// ORBIT_PRESET written with every access cycle from H + 7 to H + 12 of a lock
+//
+// A lock gives its BC0 crossing the orbit that ORBIT_PRESET holds in cycle
+// H + 11, so a write with A <= H + 10 names the lock orbit and a later one
+// only the next lock. Each round writes a value of its own first, unlocks with
+// a RESYNC at the phase 0 of a BCN 5 crossing s and relocks on the first BCN 0
+// crossing k after the rise of SEEKING, whose first header comes from lane 0
+// in H = base + 9k. The new value is written at H + offset. ORBIT is read in
+// the lock orbit and after the wrap into the next one, and the orbit field of
+// every output header from crossing k + 2 to k + 17 is checked.
+void test_orbit_preset(Bench& bench) {
+  traffic(bench);
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  for (int offset = 7; offset <= 12; ++offset) {
+    uint32_t before = 0x3C0000u + 0x11u * static_cast<uint32_t>(offset);
+    uint32_t written = 0xA50000u + 0x101u * static_cast<uint32_t>(offset);
+    bench.write(DCT_REG_ORBIT_PRESET, before);
+
+    uint64_t s = upcoming(bench, 5, 9 * 3);
+    bench.apb_at(phase0_of(bench, s), DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC);
+    uint64_t seek = phase0_of(bench, s) + 79;
+    uint64_t k = crossing_with_bcn(bench, (seek - bench.lanes().base() + 8) / 9, 0);
+    uint64_t h = bench.lanes().base() + 9 * k;
+    bench.apb_at(h + static_cast<uint64_t>(offset), DCT_REG_ORBIT_PRESET, true, written);
+
+    bool counts = offset <= 10;
+    uint32_t orbit = counts ? written : before;
+    std::string what = "ORBIT_PRESET at H+" + std::to_string(offset);
+    expect_read(bench, h + 16, 16, what + ", H", DCT_REG_LINK_STATUS, DCT_LINK_STATUS_LOCKED);
+    expect_read(bench, phase0_of(bench, k + 5), 0, what + ", P0 of BCN 5", DCT_REG_ORBIT, orbit);
+    expect_read(bench, phase0_of(bench, k + 16), 0, what + ", P0 of BCN 0", DCT_REG_ORBIT, (orbit + 1) & 0xFFFFFF);
+    expect_read(bench, phase0_of(bench, k + 16) + 3, 3, what + ", P0 of BCN 0", DCT_REG_ORBIT_PRESET, written);
+
+    bench.run(read_point(bench, k + 17) + 8 + 72 + 9 - bench.cycle());
+    for (uint64_t crossing = k + 2; crossing <= k + 17; ++crossing) {
+      uint32_t want = orbit_of(bench, k, crossing, orbit);
+      const Bench::SeenFrame* frame = nullptr;
+      uint64_t start = read_point(bench, crossing) + 8 + 72;
+      for (const auto& seen : bench.seen_frames()) {
+        if (seen.cycle == start) frame = &seen;
+      }
+      uint32_t header = frame ? static_cast<uint32_t>((frame->words.lane0[0] >> 8) & 0xFFFFFF) : 0;
+      std::string where = what + ": crossing k+" + std::to_string(crossing - k);
+      if (!frame)
+        bench.error(where + ": no output frame");
+      else if (header != want)
+        bench.error(where + ": header orbit 0x" + hex(header).substr(10) + ", expected 0x" + hex(want).substr(10));
+      else if (bench.options().verbose && crossing == k + 2)
+        bench.note(where + ": header orbit 0x" + hex(header).substr(10) +
+                   (counts ? ", the write counted" : ", the earlier value"));
+    }
+  }
+  bench.run_crossings(4);
+}
+
 void test_reads(Bench& bench) {
   traffic(bench);
   find_phase0(bench);
@@ -538,6 +593,7 @@ TestRegistration reset_access("top_link_reset_access", test_reset_access);
 TestRegistration orbit_len_boundary("top_link_orbit_len", test_orbit_len_boundary);
 TestRegistration orbit_len_playback("top_link_orbit_len_playback", test_orbit_len_playback);
 TestRegistration reads("top_link_reads", test_reads);
+TestRegistration orbit_preset("top_link_orbit_preset", test_orbit_preset);
 
 }  // namespace
 
