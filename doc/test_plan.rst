@@ -624,6 +624,16 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        ROLLBACKs issued after the relock
      - rollback while the walk of a failed commit runs
      - CORE 8
+   * - ``top_rollback_walk_relock``
+     - a commit cut by a resync in ``I_0 + 1`` whose walk runs across a
+       relock that moves the phase, with the phase 8 of the old phase at
+       ``H + 8`` to ``H + 12`` and one to eight reads left there; a phase 8
+       up to ``H + 11`` runs on and the first one from ``H + 12`` is held
+       until the new phase 0, which gives ``I_L``, and a ROLLBACK with access
+       ``I_L + 5`` is refused and one with ``I_L + 6`` accepted, checked in
+       the test as well
+     - rollback while the walk of a failed commit runs
+     - full, CORE 8
    * - ``top_commit_tau``
      - The tau words of PARAM (9 to 11) at their reset values in both banks,
        their field widths, byte strobes and SLVERR in the active bank; a
@@ -1060,7 +1070,8 @@ walk read and D the cycle in which the post-reset clear is done.
        tests`_)
    * - ROLLBACK while the walk of a failed commit runs
      - SLVERR from ``G + 1`` to ``I_L + 5``
-     - ``top_rollback_walk``, ``top_rollback_walk_resync``
+     - ``top_rollback_walk``, ``top_rollback_walk_resync``,
+       ``top_rollback_walk_relock`` (the walk across a relock)
    * - resync and a pending commit or rollback
      - RESULT RESYNC from ``a + 3``
      - ``top_commit_fail``, ``mon_commit``, ``top_rollback_walk_resync``

@@ -327,12 +327,13 @@ void DctModel::decide_lock() {
 }
 
 // While locked, phase 8 is left only into a phase 0 of the lock's crossings
-// (A_n + 2, here A_n + phase0_offset on the model's counter). The lock is taken
-// as a register, so a phase 8 in the cycle of the decision is not held.
+// (A_n + 2, here A_n + phase0_offset on the model's counter). The step given
+// here follows the phase 8 in question. The hold acts from H + 12, when LOCKED
+// reads 1, so a phase 8 up to the decision in H + 11 runs on into phase 0.
 bool DctModel::phase8_held(uint64_t cycle) const {
   if (!locked_) return false;
   uint64_t shift = static_cast<uint64_t>(walk_shift());
-  if (cycle + 1 < lock_cycle_ + shift) return false;
+  if (cycle < lock_cycle_ + kLockedAfterDecision + 1 + shift) return false;
   uint64_t anchor = (lock_r_ + 8 + static_cast<uint64_t>(phase0_offset_)) % 9;
   return (cycle + 9 - anchor) % 9 != 0;
 }

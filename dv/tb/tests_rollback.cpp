@@ -301,6 +301,99 @@ void RollbackWalk::run() {
 void test_rollback_walk(Bench& bench) { RollbackWalk(bench, false).run(); }
 void test_rollback_walk_resync(Bench& bench) { RollbackWalk(bench, true).run(); }
 
+// ROLLBACK at the end of a walk that runs across a relock which moves the phase
+//
+// A commit of the clean shadow walks, a RESYNC in I_0 + 1 fails it and the
+// walk reads on. The lanes then stop and start again so that the relock puts
+// H where the phase 8 of the old phase falls in H + x. The phase runs on
+// unheld up to its first phase 8 from H + 12, which is held until the phase 0
+// of a crossing of the new lock (Link ingest, Lock), so for x = 9 to 11 that
+// phase 8 is the one at H + x + 9, and the phase 8 at H + x runs into phase 0.
+// H is placed so that the walk has one to eight reads left at H + x, so I_L
+// comes 13 - x cycles earlier than it would if that phase 8 were held. A
+// ROLLBACK with access I_L + 5 is refused and one with I_L + 6 is accepted and
+// swaps at the next BCN 0 crossing. x = 8 and x = 12 are the rounds on either
+// side.
+constexpr uint64_t kHoldFrom = 12;
+constexpr uint64_t kRelockPhase0 = 14;  // lane 0 at skew 0 and window offset 0: R = H + 4
+
+void test_rollback_walk_relock(Bench& bench) {
+  auto& rng = bench.rng();
+  int core = bench.core();
+  bench.lanes().set_generator([&rng, core](uint64_t) { return physics_grid(core, rng, 8, 4); });
+  bring_up(bench, kOrbit, [](int lane) { return lane % 5; });
+  configure(bench, random_config(rng, core));
+  const uint64_t reads = static_cast<uint64_t>(bench.grid() * bench.grid() / 4 + bench.core() * 8);
+
+  for (int x = 8; x <= 12; ++x) {
+    for (uint64_t edge = 5; edge <= 6; ++edge) {
+      std::string what = "relock with the phase 8 at H+" + std::to_string(x) + ", ROLLBACK at I_L+" +
+                         std::to_string(edge);
+      bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_SHADOW_IN_USE); }, 9 * 40, "the drain");
+      uint64_t old_phase0 = bench.crossing_phase0(0);
+      auto old_phase = [&](uint64_t cycle) { return static_cast<int>((cycle - old_phase0) % 9); };
+
+      // COMMIT of the clean shadow, so G = C + 1 and I_0 is the first data cycle from C + 3
+      bench.write(DCT_REG_COMMIT_CRC, 0);
+      bench.write(DCT_REG_COMMIT_ORBIT, (bench.read(DCT_REG_ORBIT) + 10) & 0xFFFFFF);
+      uint64_t commit_access = bench.cycle() + 2;
+      if (bench.apb_at(commit_access, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_COMMIT).slverr)
+        bench.error(what + ": COMMIT refused");
+      uint64_t first = commit_access + 1 + 3;
+      while (old_phase(first) == 8) ++first;
+      uint64_t resync = first + 1;
+      bench.apb_at(resync, DCT_REG_LINK_CTRL, true, DCT_LINK_CTRL_RESYNC);
+      bench.lanes().stop();
+
+      // H with the old phase 8 in H + x and one to eight reads left there
+      uint64_t h = resync + 85;
+      while (old_phase(h + static_cast<uint64_t>(x)) != 8) ++h;
+      auto reads_before = [&](uint64_t end) {
+        uint64_t count = 0;
+        for (uint64_t c = first; c < end; ++c) count += old_phase(c) != 8;
+        return count;
+      };
+      uint64_t done = reads_before(h + static_cast<uint64_t>(x));
+      for (; done + 8 < reads; done = reads_before(h + static_cast<uint64_t>(x))) h += 9;
+      if (done >= reads) {
+        bench.error(what + ": the walk ends before H+" + std::to_string(x));
+        return;
+      }
+      uint64_t left = reads - done;
+
+      // the phase of the specification from H on
+      uint64_t held = h + kHoldFrom;
+      while (old_phase(held) != 8) ++held;
+      uint64_t new_phase0 = held + 1;
+      while ((new_phase0 - (h + kRelockPhase0)) % 9 != 0) ++new_phase0;
+      auto phase = [&](uint64_t cycle) {
+        if (cycle < held) return old_phase(cycle);
+        if (cycle < new_phase0) return 8;
+        return static_cast<int>((cycle - new_phase0) % 9);
+      };
+      uint64_t last = h + static_cast<uint64_t>(x);
+      for (uint64_t count = 0; count < left; ++last) count += phase(last) != 8;
+      --last;
+
+      // the old frames are out by resync + 80
+      bench.run(resync + 82 - bench.cycle());
+      bench.lanes().start(h, kOrbit);
+      if (bench.options().verbose)
+        bench.note(what + ": I_0 " + std::to_string(first) + ", H " + std::to_string(h) + ", " +
+                   std::to_string(left) + " reads left at H+" + std::to_string(x) + ", I_L " + std::to_string(last));
+
+      bool accepted = edge == 6;
+      ApbSeen seen = bench.apb_at(last + edge, DCT_REG_CFG_CTRL, true, DCT_CFG_CTRL_ROLLBACK);
+      if (seen.slverr == accepted)
+        bench.error(what + ": " + (seen.slverr ? "SLVERR" : "OKAY") + ", expected " + (accepted ? "OKAY" : "SLVERR"));
+      if (bench.read(DCT_REG_LINK_STATUS) != DCT_LINK_STATUS_LOCKED) bench.error(what + ": not locked after H+12");
+      if (!seen.slverr)
+        bench.run_until([&] { return !(bench.status() & DCT_CFG_STATUS_ROLLBACK_PENDING); }, 9 * 40, "the rollback");
+    }
+  }
+  bench.run_crossings(4);
+}
+
 // Tau parameters
 
 // CRC-32/ISO-HDLC of 32-bit words, least significant byte first, chained as
@@ -600,6 +693,7 @@ void test_rollback_tau(Bench& bench) {
 
 const TestRegistration kRollbackWalk("top_rollback_walk", test_rollback_walk);
 const TestRegistration kRollbackWalkResync("top_rollback_walk_resync", test_rollback_walk_resync);
+const TestRegistration kRollbackWalkRelock("top_rollback_walk_relock", test_rollback_walk_relock);
 const TestRegistration kCommitTau("top_commit_tau", test_commit_tau);
 const TestRegistration kRollbackTau("top_rollback_tau", test_rollback_tau);
 
