@@ -568,6 +568,15 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        ``P0 + 79``. Each read is checked against the rule in the test as well
      - none
      - CORE 8
+   * - ``top_link_orbit_preset``
+     - ORBIT_PRESET written with every access cycle from ``H + 7`` to
+       ``H + 12`` of a relock after a RESYNC, each time over a value of its
+       own written earlier; ORBIT in the lock orbit and after the wrap into
+       the next one, and the orbit in every output header up to BCN 1 of the
+       next orbit, show the new value exactly when ``A <= H + 10``, checked
+       in the test as well
+     - none
+     - full, CORE 8
    * - ``top_timing_mask_checks``
      - LANE_MASK of one lane set with every access cycle from ``A_n - 6`` to
        ``A_n + 6`` and cleared with the same offset from ``A_(n+2)``; the
@@ -615,6 +624,16 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        ROLLBACKs issued after the relock
      - rollback while the walk of a failed commit runs
      - CORE 8
+   * - ``top_rollback_walk_relock``
+     - a commit cut by a resync in ``I_0 + 1`` whose walk runs across a
+       relock that moves the phase, with the phase 8 of the old phase at
+       ``H + 8`` to ``H + 12`` and one to eight reads left there; a phase 8
+       up to ``H + 11`` runs on and the first one from ``H + 12`` is held
+       until the new phase 0, which gives ``I_L``, and a ROLLBACK with access
+       ``I_L + 5`` is refused and one with ``I_L + 6`` accepted, checked in
+       the test as well
+     - rollback while the walk of a failed commit runs
+     - full, CORE 8
    * - ``top_commit_tau``
      - The tau words of PARAM (9 to 11) at their reset values in both banks,
        their field widths, byte strobes and SLVERR in the active bank; a
@@ -1051,7 +1070,8 @@ walk read and D the cycle in which the post-reset clear is done.
        tests`_)
    * - ROLLBACK while the walk of a failed commit runs
      - SLVERR from ``G + 1`` to ``I_L + 5``
-     - ``top_rollback_walk``, ``top_rollback_walk_resync``
+     - ``top_rollback_walk``, ``top_rollback_walk_resync``,
+       ``top_rollback_walk_relock`` (the walk across a relock)
    * - resync and a pending commit or rollback
      - RESULT RESYNC from ``a + 3``
      - ``top_commit_fail``, ``mon_commit``, ``top_rollback_walk_resync``
