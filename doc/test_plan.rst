@@ -33,9 +33,11 @@ transfer to the model and then compares.
    * - APB driver
      - APB4 master using the offsets and fields of ``sw/dct_regs.h``. One
        transfer at a time, back to back, with random ``pprot``. Every
-       response is compared with the model. In ``top_apb_timing`` a register
-       access (below the table windows) must also take exactly one wait
-       state. A transfer
+       response is compared with the model. A table read must also complete
+       in the cycle that the model gives it, wherever the model can time it
+       (see the reference model's README, Table reads). In ``top_apb_timing`` a
+       register access (below the table windows) must also take exactly one
+       wait state. A transfer
        that has not completed after 20,000 cycles stops the test as a hang.
    * - Output monitor
      - Checks that both lanes are valid together, that ``out_data`` is zero

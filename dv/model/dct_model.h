@@ -75,6 +75,13 @@ struct ApbResult {
   // a counter the specification bounds only: prdata in [rdata, rdata_high]
   bool ranged = false;
   uint32_t rdata_high = 0;
+  // pready of a table read in model cycles, where the model can time it:
+  // ready_early itself, or X + 6 for a phase 8 start X from ready_early - 6
+  // to ready_late - 6
+  bool ready_known = false;
+  bool ready_phase8 = false;
+  uint64_t ready_early = 0;
+  uint64_t ready_late = 0;
   bool matches(bool seen_slverr, uint32_t seen_rdata) const {
     if (slverr_known && seen_slverr != slverr) return false;
     if (ranged) return seen_rdata >= rdata && seen_rdata <= rdata_high;
@@ -455,6 +462,11 @@ class DctModel {
   uint32_t cfg_status(uint32_t& mask) const;
   ApbResult shadow_write_check(int bank, int seen_slverr) const;
   ApbResult table_access(uint16_t addr, bool write, uint32_t data, uint8_t strb, int seen_slverr);
+  // shadow-side timing of an APB table read
+  bool bank_in_use_at(int bank, uint64_t cycle) const;
+  bool read_phase8(uint64_t cycle, bool& known) const;
+  bool position_quiet(int table, int position, uint64_t since) const;
+  ApbResult table_read_timing(uint16_t addr, uint64_t access) const;
   ApbResult table_clear(uint32_t value, int seen_slverr);
   ApbResult apb_read_registers(uint16_t addr);
   ApbResult apb_write_registers(uint16_t addr, uint32_t data, uint8_t strb, int seen_slverr);
@@ -473,7 +485,8 @@ class DctModel {
   void mon_result(uint32_t code, uint64_t early, uint64_t late);
   void mon_slverr(const ApbResult& result, int seen_slverr, uint64_t edge);
   void mon_spy_event(int bit, uint64_t shown);
-  void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge);
+  void mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge,
+                          const ApbResult& timing);
   int mon_table_row(uint16_t addr, uint64_t issue, int& sram, int& index) const;
   void note_row_change(int sram, int row);
   const Row& row_at_issue(int sram, int row, uint64_t issue) const;
@@ -653,6 +666,10 @@ class DctModel {
   std::map<std::pair<int, int>, int> episodes_;  // corrections offered since the upset
   std::map<std::pair<int, int>, uint64_t> last_finds_;  // early cycle of the latest counted offer
   std::map<std::pair<int, int>, uint64_t> flip_cycles_;
+  // per table and position: the last flip or write-back seen, and the X of
+  // the last APB read served in a phase 8
+  std::map<std::pair<int, int>, uint64_t> position_touched_;
+  std::map<std::pair<int, int>, uint64_t> position_apb_turn_;
   // content of a row before each upset or write-back of the last few cycles
   struct RowChange {
     uint64_t cycle;

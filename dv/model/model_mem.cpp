@@ -2,6 +2,7 @@
 
 #include <algorithm>
 
+#include "../../sw/dct_regs.h"
 #include "dct_model.h"
 #include "model_codec.h"
 
@@ -37,6 +38,121 @@ uint64_t DctModel::table_read_issue(bool write) const {
   if (issue + 6 <= ready) return issue;
   uint64_t written = before(ready, kWriteReady);
   return phase8(before(written, 1)) && access + 3 <= before(written, 6) ? before(written, 6) : before(written, 5);
+}
+
+// A bank is in use while it is active and while it drains, from P0_s to
+// P0_(s+9) of the swap that made it the shadow, so in P0_s both banks are in
+// use. Swaps come at least an orbit apart, so a transfer never asks about a
+// cycle before the drain of the previous swap ended.
+bool DctModel::bank_in_use_at(int bank, uint64_t cycle) const {
+  if (!bank_.swapped_since_reset) return bank == bank_.active;
+  if (cycle < bank_.swap_phase0) return bank != bank_.active;
+  if (bank == bank_.active || bank_.drain_count > 0) return true;
+  return cycle + static_cast<uint64_t>(walk_shift()) <= drain_end_;
+}
+
+// Phase 8 cycles from the recorded phase 8 starts, every 9 cycles after the
+// last one. A phase 8 held at lock lasts to 9 cycles before the next start.
+// Until the first lock after reset the model's phase counter runs in step
+// with the specification's, one cycle ahead of the starts that the monitor
+// records, so phase 8 is taken from D there: it lasts from reset to D and
+// then comes in D + 9k. Cycles of that first phase 8, and gaps that the
+// monitor filled in, leave the answer unknown.
+bool DctModel::read_phase8(uint64_t cycle, bool& known) const {
+  uint64_t clear_end = release_cycle_ + static_cast<uint64_t>(clear_cycles());
+  if (!released_ || cycle <= clear_end) {
+    known = false;
+    return true;
+  }
+  if (!lock_cycle_) return (cycle - clear_end) % 9 == 0;
+  const std::vector<uint64_t>& starts = mon_.phase8_starts();
+  auto next = std::upper_bound(starts.begin(), starts.end(), cycle);
+  if (next == starts.begin()) {
+    known = false;
+    return false;
+  }
+  uint64_t start = *(next - 1);
+  if (next == starts.end()) return (cycle - start) % 9 == 0;
+  if (*next - start > 17) known = false;
+  return cycle + 8 < *next;
+}
+
+// No upset, queued correction or write-back in either bank of an SRAM
+// position from a cycle on, so that no write-back takes one of its phase 8s
+bool DctModel::position_quiet(int table, int position, uint64_t since) const {
+  auto touched = position_touched_.find({table, position});
+  if (touched != position_touched_.end() && touched->second >= since) return false;
+  int rows = table ? jet_rows_per_position_ : 8;
+  for (int base : {table ? kSramJetA : kSramCalA, table ? kSramJetB : kSramCalB}) {
+    for (int row = 0; row < rows; ++row) {
+      if (upset_[base + position][row] || awaiting_.count({base + position, row})) return false;
+    }
+  }
+  return true;
+}
+
+// pready of an APB table read, from its access cycle A, or I_L + 5 when a
+// walk held the port. A read whose bank is in use in a phase 8 at A + 3 is
+// served there, and otherwise the bank is checked in I, the first data cycle
+// from A + 3. A bank not in use is read in I, with pready in I + 6. A bank in
+// use is read in X, the first cycle of a phase 8, with pready in X + 6. X is
+// the first phase 8 after that check, or the next one when the position's
+// last phase 8 read was an APB read (or none since reset, which gives the
+// scrubber the turn), as long as no write-back can take one. Otherwise X is
+// one of the first three.
+ApbResult DctModel::table_read_timing(uint16_t addr, uint64_t access) const {
+  ApbResult timing;
+  timing.rdata_mask = 0;
+  if ((addr & 3u) || addr < DCT_WIN_CAL_A || addr >= 0xC000u) return timing;
+  int table = addr_table(addr);
+  int bank = addr_bank(addr);
+  int offset = (addr - DCT_WIN_CAL_A) % 0x2000;
+  int row = offset / 32;
+  if ((offset % 32) / 4 == 7 || row >= table_rows(table)) return timing;
+  if (commit_uncertain_ || (locked_ && lock_cycle_ + 27 >= access)) return timing;
+
+  bool known = true;
+  uint64_t start = std::max(access, before(port_free_, 1)) + 3;
+  uint64_t turn = start;
+  bool waits = read_phase8(turn, known) && bank_in_use_at(bank, turn);
+  if (waits && read_phase8(turn - 1, known)) known = false;
+  if (!waits) {
+    while (read_phase8(turn, known) && known) ++turn;
+    if (!bank_in_use_at(bank, turn)) {
+      timing.ready_known = known;
+      timing.ready_early = timing.ready_late = turn + 6;
+      return timing;
+    }
+    ++turn;
+    while (!read_phase8(turn, known) && known) ++turn;
+  }
+  if (!known) return timing;
+
+  int sram, index;
+  table_location(table, bank, row, sram, index);
+  int position = sram % 32;
+  timing.ready_known = true;
+  timing.ready_phase8 = true;
+  if (position_quiet(table, position, access)) {
+    uint64_t first = release_cycle_ + static_cast<uint64_t>(clear_cycles()) + 9;
+    bool scrub_turn = turn == first;
+    if (!scrub_turn) {
+      uint64_t previous = turn - 1;
+      while (previous > first && !(read_phase8(previous, known) && !read_phase8(previous - 1, known))) --previous;
+      auto last = position_apb_turn_.find({table, position});
+      scrub_turn = last != position_apb_turn_.end() && previous == last->second;
+    }
+    if (scrub_turn) turn += 9;
+    if (!known) {
+      timing.ready_known = false;
+      return timing;
+    }
+    timing.ready_early = timing.ready_late = turn + 6;
+  } else {
+    timing.ready_early = turn + 6;
+    timing.ready_late = turn + 18 + 6;
+  }
+  return timing;
 }
 
 // The model hears of a write only after its pready edge, W + 2 or later, but

@@ -609,6 +609,8 @@ void DctModel::mon_reset() {
   cal_sweeps_.clear();
   jet_issues_.clear();
   flip_cycles_.clear();
+  position_touched_.clear();
+  position_apb_turn_.clear();
   episodes_.clear();
   pending_since_ = 0;
 }
@@ -711,6 +713,7 @@ void DctModel::mon_datapath_read(int table, int bank, int sram, int row, uint64_
 
 void DctModel::mon_flip(int sram, int row) {
   flip_cycles_[{sram, row}] = now_;
+  position_touched_[{sram < kSramJetA ? 0 : 1, sram % 32}] = now_;
   Row data, fixed;
   codec::Status status = codec::decode(sram_row(sram, row), data, fixed);
   int table = sram < kSramJetA ? 0 : 1;
@@ -795,6 +798,7 @@ bool DctModel::write_back_cycle() const {
 void DctModel::repair_seen(int sram, int row) {
   if (!awaiting_.count({sram, row})) return;
   awaiting_.erase({sram, row});
+  position_touched_[{sram < kSramJetA ? 0 : 1, sram % 32}] = now_;
   Row data, fixed;
   bool was_uncorrectable = codec::decode(sram_row(sram, row), data, fixed) == codec::Status::kUncorrectable;
   repair(sram, row);
@@ -1000,8 +1004,13 @@ ApbResult DctModel::apb_read(uint16_t addr) {
     result = mon_.read(addr, access);
     if (commit_uncertain_) open_failure(addr, result);
   } else {
-    if (!(addr & 3u)) mon_table_transfer(addr, false, 0, access, edge);
+    ApbResult timing = table_read_timing(addr, access);
+    if (!(addr & 3u)) mon_table_transfer(addr, false, 0, access, edge, timing);
     result = apb_read_registers(addr);
+    result.ready_known = timing.ready_known;
+    result.ready_phase8 = timing.ready_phase8;
+    result.ready_early = timing.ready_early;
+    result.ready_late = timing.ready_late;
   }
   mon_slverr(result, -1, edge);
   return result;
@@ -1112,19 +1121,24 @@ bool DctModel::mon_clear_target(uint32_t value, int& sram, int& index) const {
   return true;
 }
 
-// A table read counts its row, E by its pready. A read of a bank in use takes
-// a phase 8 of the position from the scrubber.
-void DctModel::mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge) {
+// A table read counts its row, E by its pready. A read whose bank was in use
+// when it was issued takes a phase 8 of the position from the scrubber.
+void DctModel::mon_table_transfer(uint16_t addr, bool write, uint32_t data, uint64_t access, uint64_t edge,
+                                  const ApbResult& timing) {
   (void)write;
   (void)data;
   if (addr < DCT_WIN_CAL_A || addr >= 0xC000u) return;
   int sram, index;
   codec::Status status = static_cast<codec::Status>(mon_table_row(addr, table_read_issue(false), sram, index));
   if (sram < 0) return;
+  int table = addr_table(addr);
   int bank = addr_bank(addr);
   if (status != codec::Status::kClean)
-    mon_memory_read(addr_table(addr), bank, kMonKindApb, status == codec::Status::kUncorrectable, access, edge, false);
-  if (bank_in_use(bank)) mon_.disturb(addr_table(addr), sram % 32, access, edge);
+    mon_memory_read(table, bank, kMonKindApb, status == codec::Status::kUncorrectable, access, edge, false);
+  bool phase8_turn = timing.ready_known ? timing.ready_phase8 : bank_in_use(bank);
+  if (!phase8_turn) return;
+  mon_.disturb(table, sram % 32, access, edge);
+  if (timing.ready_known) position_apb_turn_[{table, sram % 32}] = before(edge, kMemDecode);
 }
 
 }  // namespace dct

@@ -195,6 +195,22 @@ void Bench::sample() {
                     apb_seen_.rdata);
       error(text);
     }
+    // table reads in the cycle of the shadow-side access rules
+    if (compare_model_ && expected.ready_known && !apb_write_ && !first_access_) {
+      ++reads_timed_;
+      uint64_t ready = cycle_ - model_base_;
+      bool timed = expected.ready_phase8 ? ready >= expected.ready_early && ready <= expected.ready_late &&
+                                               (ready - expected.ready_early) % 9 == 0
+                                         : ready == expected.ready_early;
+      if (!timed) {
+        std::string wanted = std::to_string(expected.ready_early + model_base_);
+        if (expected.ready_late != expected.ready_early)
+          wanted = "a phase 8 turn from " + wanted + " to " + std::to_string(expected.ready_late + model_base_);
+        error("table read 0x" + hex(apb_addr_).substr(12) + " with access " +
+              std::to_string(std::max(apb_start_ + 1, first_access_at_)) + ": pready in cycle " +
+              std::to_string(cycle_) + ", the model expects " + wanted);
+      }
+    }
     // five wait states at a word address in the spy window, one where it is not mapped or misaligned
     bool spy_waits = model_.spy_built() && !(apb_addr_ & 3u);
     if (spy_window(apb_addr_) && !first_access_ && apb_seen_.cycles != (spy_waits ? 6u : 2u))
@@ -873,6 +889,7 @@ int Bench::finish() {
   std::printf("frames compared %" PRIu64 ", mismatched %" PRIu64 "\n", compared_, mismatched_);
   std::printf("exchange cycles compared %" PRIu64 " of %" PRIu64 " (%" PRIu64 " words with valid high), mismatched %" PRIu64 "\n",
               hx_compared_, cycle_, hx_valid_compared_, hx_mismatched_);
+  std::printf("table reads timed %" PRIu64 "\n", reads_timed_);
   if (latency_frames_)
     std::printf("latency measured on %" PRIu64 " frames: min %d max %d cycles\n", latency_frames_, latency_min_,
                 latency_max_);

@@ -239,6 +239,7 @@ class Bench {
   uint64_t hx_compared_ = 0;
   uint64_t hx_valid_compared_ = 0;
   uint64_t hx_mismatched_ = 0;
+  uint64_t reads_timed_ = 0;  // table reads whose pready the model timed
   dct::HxOutputs hx_seen_{};
   uint64_t last_lane_bad_ = 0;
   uint64_t seen_configured_ = 0;

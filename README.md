@@ -246,6 +246,7 @@ entries.
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | Playback plays a lane only from ring words written since the last reset, because the specification leaves the content of other words open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
 | The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. With a commit target nearer than the scrub bound the model would also refuse a COMMIT_CRC write after such an uncorrectable read, so those rounds place the target further off. |
 | The model leaves the result of an armed commit that meets a shadow row, which a queued write-back may restore, open until CFG_STATUS shows it, but counts MON_RESULT exactly meanwhile | On one tree `top_stress_wide_s6` read the UE count four cycles before CFG_STATUS showed RESULT UE and expected 0 where the design had counted 1. A change of the testbench's timing gave the seed other stimulus, and it passes on the present tree. A model that follows the scrub pointer and every write-back register removes the open result, but it does not yet time the phase 8s around a lock after a reset released anywhere in the orbit, so it is not in this tree. |
+| The model's monitor places phase 8 a cycle early until the first lock after reset | The monitor records phase 8 starts for a phase counter one cycle behind the specification, which the model's counter is only from the first lock on. Scrub counts before that lock are worked out from those starts, while the timing of table reads takes phase 8 from the cycle D of the post-reset clear. |
 | The model gives a crossing in flight only the outcomes of upsets in the order they were made | When rows of both tables are upset in one cycle, every bit flip adds the outcome of the rows as they then stand, so a crossing that read the row flipped first before the upsets and the other one after them has no accepted outcome. The specification gives each read the row as it stands at the edge of its issue cycle. `mon_masked_seed` upsets its CAL row and its JET row 12 crossings apart for this reason. |
 | The lock and unlock window edges are checked in pieces | One APB master cannot place transfers closer than three cycles, so at the top level a write follows a CANCEL or an uncorrectable read no sooner than U + 2 and a RESYNC no sooner than U, and LINK_STATUS is read no sooner than a + 3. `top_unlock_stop` and `top_lock_fall_*` see the cycle of each result on `irq`, and the unit testbenches `swap_unit` and `cfg_unit` check the cycles in between at the ports of dct_cfg_swap and dct_cfg. They do not reach the end of the window in which a checksum walk keeps an uncorrectable row (`I_L + 5`), whose cycle at the walk port the specification does not give. |
 | `dct_jet_calib` relies on the aligner's drain | A phase 8 held while a crossing is in its calibration would drop that crossing. The aligner seeks a lock only after its 79-cycle drain, so no hold meets a crossing in flight, and the bank tag proof of dct_jet assumes the same. |
