@@ -641,6 +641,17 @@ lock at every skew pattern is checked on 36 and on 16 lanes.
        drain and a second COMMIT at once, three rounds
      - old bank read while draining
      - full
+   * - ``top_swap_phase0_read``
+     - A read of a CAL or JET row of the bank that a commit or a rollback
+       makes active, with access ``P0_s - 5`` to ``P0_s - 1``, one read per
+       swap, every table and access for both kinds of swap. The test works
+       out the read's SRAM cycle from the shadow-side access rules and
+       requires ``pready`` six cycles later (``P0_s + 4`` for ``P0_s - 5``,
+       and ``P0_s + 14`` from the phase 8 in ``P0_s + 8`` for the others)
+       with the written data, CFG_STATUS of the new bank at once, and the
+       frames of s - 1 and s in the old and the new bank and epoch
+     - none
+     - full, CORE 8
    * - ``top_commit_random``
      - Random commits under full traffic, each with changed rows and a new
        epoch, every frame of both lanes compared, and in every third commit a
@@ -972,8 +983,11 @@ walk read and D the cycle in which the post-reset clear is done.
      - read-back in ``top_contend_write_scrub_row`` and ``top_ue_repair``
    * - APB read of the shadow issued around a swap
      - a read that finds its bank active or draining when it is issued is
-       served in phase 8
-     - ``top_contend_read_ue_decision`` (reads with access up to one cycle
+       served in phase 8, and the bank that the swap makes active is in use
+       from ``P0_s``
+     - ``top_swap_phase0_read`` (CAL and JET reads with access ``P0_s - 5``
+       to ``P0_s - 1`` at commits and rollbacks),
+       ``top_contend_read_ue_decision`` (reads with access up to one cycle
        before ``P0_s``), ``mem_read_across_swap_core16``,
        ``mem_protocol_core8``
    * - APB table transfer and a checksum walk
