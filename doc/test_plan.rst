@@ -987,7 +987,8 @@ walk read and D the cycle in which the post-reset clear is done.
      - cannot meet, a write to a bank in use returns SLVERR
      - ``top_active_write``, ``top_drain_commit``
    * - APB read of a bank in use and the scrubber
-     - they take turns in phase 8, the read is served by the fourth phase 8
+     - they take turns in phase 8, and the read is served by the third phase 8
+       from ``A + 3`` at the latest
      - ``mem_core16``, ``mem_core8`` (continuous reads with upsets),
        ``top_drain``, ``top_rollback_walk`` (reads after the swap)
    * - write-back and a waiting read

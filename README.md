@@ -176,9 +176,9 @@ gone. The test plan (Cover points) gives the details.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 202 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, in both alignment modes (exchange mode counted from the alignment point, and `E + HOP + 79` from the earliest core lane's port), saturated towers everywhere included, and on every frame of the six chips of the 13 board entries, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_hx_latency_*`, `top_hx_duplicated_latency_*`, `top_tau_saturated_*`, every `top_*` and `board_*` test) |
-| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 202 top-level entries of `dv/tests.list` (68 full, 18 lite, 114 CORE 8 and 2 notau), 749,219 frames with 0 mismatched, in `make test` on commit da3121e (JOBS=5), where all 245 entries passed | `make test` |
-| Exchange outputs against the reference model | every word of every output in every cycle | 0 mismatched over 6,935,472 compared cycles of all exchange outputs (96,315,111 words with valid high) in the same 202 entries and the board entries | `make test` |
+| Latency, last input word to first output word | exactly 72 cycles for every crossing | 72 on every frame of all 208 top-level entries (minimum and maximum 72 in each) on the full, lite, CORE 8 and notau builds, in both alignment modes (exchange mode counted from the alignment point, and `E + HOP + 79` from the earliest core lane's port), saturated towers everywhere included, and on every frame of the six chips of the 13 board entries, counted by the testbench independently of the model | `make test` (`top_latency_*`, `top_hx_latency_*`, `top_hx_duplicated_latency_*`, `top_tau_saturated_*`, every `top_*` and `board_*` test) |
+| Output frames against the reference model | every frame equal | every frame equal, word 7 with the taus included, in all 208 top-level entries of `dv/tests.list` (71 full, 18 lite, 117 CORE 8 and 2 notau), 738,441 frames with 0 mismatched, in the clean-clone `.ci/run` on commit 6302c8a, where all 251 entries passed. The same run checked the `pready` cycle of 1,818 APB table reads against the model's timing from the specification | `make test` |
+| Exchange outputs against the reference model | every word of every output in every cycle | 0 mismatched over 6,983,108 compared cycles of all exchange outputs (97,006,253 words with valid high) in the same 208 entries and the board entries | `make test` |
 | Six chips on a board, in a phi ring of three by two in eta, at `CORE=8` | every frame of every chip equal to the model on the chip's grid cut from the global map, and to the same chip's frames with duplicated links | 13 board entries pass: 15,162 frames against each chip's model, 13,952 against the grid cut from the map and 3,288 against the duplicated-links run, 0 mismatched, with neighbour reset, a corrupted hop, TX_EN and RX_EN faults, HOP 0 and 23 with links of h and h + 1, skews 0 and the full window in both modes, design review case H2 masked and forced, and commits on one chip | `make test` (`board_*`), longer forms in `make board-long` |
 | Tau finder against the specification | every tau of every frame as specified, at every footprint offset, edge, tie and isolation boundary | the 17 `top_tau_*` entries pass on the full, lite, CORE 8 and notau builds, each checking word 7 against its own reading of the specification besides the model, and the unit testbench compares 1,930 crossings (12,877 candidates) at CORE 16 and 1,961 (3,420) at CORE 8 with a whole-grid reference | `make test` (`top_tau_*`, `tau_core16`, `tau_core8`) |
 | Tau sums against NumPy | exact | C3, N, S, C, W and I of 10,721 seeds exact (2,504 and 910 strip ties, 7,199 isolated), word 7 equal to the NumPy top 4 | `make test` (`numpy_window`, `numpy_tau_core8`) |
@@ -194,8 +194,8 @@ gone. The test plan (Cover points) gives the details.
 | Bank tag through the units after dct_cal | proved at a small size | proved without a bound (abc pdr) at CORE 8 for each of dct_egm, dct_tau, dct_jet and dct_sum behind dct_cal, with a free active bank and free parameters: 16 stages run exactly in their cycles of the crossing schedule and select the parameters and JET bank of the crossing's tag, and the sums carry the MET result of the crossing's own rows (run on commit 13fbcb9). The same stages run as bound assertions in the top-level tests of every build that has the unit | `make formal` (`formal-tag`) |
 | Alignment lock within a bound | proved | in both alignment modes, lock exactly 11 cycles after the first BC0 header for 2 and 3 lanes with skews 0 to S, free mask, resync, FORCE_LOCK and drain, and at the BCN 0 relock every unmasked lane takes its tap in 0 to 2S, a lane absent at the lock joining at tap 2S included, all without a bound (k-induction with lemmas) | `make formal` (`formal-align`) |
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 193 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 217 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 106 s and 109 s). No shadow-side access in a data cycle reaches a bank in use, the new bank included in the phase 0 of a swap crossing. A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
-| Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 40 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder, one for its list in the sorter, and m40 to m43 on the lines of the halo exchange), 20 control and 20 datapath. Clean-clone `.ci/run` on commit 4c98963: 35 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived, and m25 stale because its line had moved. With its line number corrected, m25 was killed by `make mutants MUTANT_IDS=m25` | `make mutants` |
-| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (957 of 961 points), branches 99.8% (975 of 977), 118 of 118 cover points hit, over the 202 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 4c98963 pinned to two cores, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
+| Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 40 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder, one for its list in the sorter, and m40 to m43 on the lines of the halo exchange), 20 control and 20 datapath. Clean-clone `.ci/run` on commit 6302c8a: 36 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived | `make mutants` |
+| Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (957 of 961 points), branches 99.8% (975 of 977), 118 of 118 cover points hit, over the 208 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 6302c8a, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
 | Layout of every unit at `CORE=8`, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner, at 360 MHz | at 2780 ps, before the clock was set to 360 MHz, 33 of the 39 layout units passed. `dct_spy` stopped in clock tree synthesis in both of its runs, `dct_lnk_hx` missed hold at BC by 3.6 ps in its first run, and 4 have no finished layout. Over the 33 the smallest setup slack is +251.8 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +5.5 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. `dct_lnk_lane0` and `dct_lnk_align` pass again with the halo exchange, and `dct_lnk_store` passes in its second run. Per unit in Physical design, Layout | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed on the RTL with the tau finder (commit f01e9fc), with SRAM models that drive X after a cycle without a read: 3,883 cycles, 394 output frames, 253 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model with latency 72 on every frame, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 20 min and 8.2 GB. Not run with the halo exchange | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 360 MHz | +258 ps at 2780 ps, before the clock was set to 360 MHz, 0 failing endpoints, hold -34 ps (ideal clock), every unit of the full build with the tau finder and the halo exchange (1,809,371 cells) on the RTL of commit f558494. The worst path runs from the exchange mode flop into the read address of the delay-line macros. The lite build was last timed before the tau finder (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
@@ -211,25 +211,22 @@ after the exclusions, except two. Their missed points are not excluded.
 ### Run times
 
 CI has a limit of 120 minutes on a machine that may have only two cores, and
-aims at half an hour. The last clean-clone `.ci/run` (commit 4c98963, an empty
-HOME and no standard input) was pinned to two cores with `taskset`, while
-layouts and a synthesis ran on the other six, and took 4,660 s (78 minutes).
-Every target passed but `make mutants`, where m25 was reported stale because
-the HX_CTRL register had moved its line in `dct_cfg.sv` by 19 lines. Its row
-now names the new line, and `make mutants MUTANT_IDS=m25` then killed it.
-The CPU time is the user and system time of every process that the target
-waited for. `make test` spent 3,847 s of CPU in its 21 testbench builds, which
-start with an empty compiler cache in a clean clone, and 2,536 s in its
-entries.
+aims at half an hour. The last clean-clone `.ci/run` (commit 6302c8a, an empty
+HOME and no standard input) ran on eight cores beside two to four layouts and
+took 1,694 s (28 minutes), with every target passing. Its CPU time adds up to
+5,423 s, so a two-core machine needs 45 minutes at the least. The last run
+pinned to two cores (commit 4c98963, before the six entries and the read timing
+that this tree adds) took 4,660 s (78 minutes) and 8,953 s of CPU. The CPU time
+is the user and system time of every process that the target waited for.
 
 | Target | Wall time | CPU time |
 | --- | ---: | ---: |
-| `make lint` (three builds) | 128 s | 221 s |
-| `make elab` (three builds) | 155 s | 234 s |
-| `make test` (245 entries and their testbench builds) | 3,226 s | 6,383 s |
-| `make coverage` | 18 s | 17 s |
-| `make formal` (23 proofs and covers) | 305 s | 515 s |
-| `make mutants` (40 rows, their baselines and four eqy proofs) | 796 s | 1,583 s |
+| `make lint` (three builds) | 66 s | 118 s |
+| `make elab` (three builds) | 64 s | 110 s |
+| `make test` (251 entries and their testbench builds) | 1,065 s | 3,647 s |
+| `make coverage` | 8 s | 7 s |
+| `make formal` (23 proofs and covers) | 154 s | 279 s |
+| `make mutants` (40 rows, their baselines and four eqy proofs) | 319 s | 1,262 s |
 
 ## Known issues
 
@@ -244,7 +241,7 @@ entries.
 | 16,092 pins break slew or capacitance limits in `make synth` | Synthesis places no buffers, and most of them are set and reset pins of the unbuffered reset net. The layout, which buffers, has not been run on the whole design. |
 | `make netlist-test` has not been run with the halo exchange, and `make synth-lite` not since the tau finder | The netlist test takes over an hour and 8.2 GB. It passed on the RTL with the tau finder, the commit before the exchange. The netlist testbench reads the ports through the testbench's port interface, which changed for the board, and has not been run since. |
 | Mutant m33 is proved equivalent on an elaboration check | m33 fell on a parameter check, a line that the draw script skips, so m39 was drawn for the monitor besides it. |
-| A two-core CI run takes 78 minutes, more than the hour that the halo exchange was to keep and the half hour CI aims at | The clean-clone run pinned to two cores used 8,953 s of CPU time. Two thirds of `make test` is its 21 testbench builds (3,847 s), which start with an empty compiler cache in a clean clone: the four top-level builds, the six-chip board (about 14 minutes of CPU alone) and the unit benches. The entries take 2,536 s, of which the three `top_saturate_clear_*` entries take about 100 s each, because a LANE field needs about 98,300 crossings to pass 65,535 bad frames. Earlier sessions took the run from 7,157 s to 4,153 s of CPU time, and the exchange added the board, the exchange comparison in every test, 35 entries and the bigger link. No eight-core run was made on this tree. |
+| A two-core CI run took 78 minutes when last measured, more than the hour that the halo exchange was to keep and the half hour CI aims at | The clean-clone run pinned to two cores (commit 4c98963) used 8,953 s of CPU time. Two thirds of its `make test` was the 21 testbench builds (3,847 s), which start with an empty compiler cache in a clean clone: the four top-level builds, the six-chip board (about 14 minutes of CPU alone) and the unit benches. The entries took 2,536 s, of which the three `top_saturate_clear_*` entries take about 100 s each, because a LANE field needs about 98,300 crossings to pass 65,535 bad frames. The eight-core run on commit 6302c8a used 5,423 s of CPU time, so this tree needs at least 45 minutes on two cores. It was not run on two cores. |
 | `top_stress` and `top_stress_wide` keep some stimulus inside what the model can time | Playback plays a lane only from ring words written since the last reset, because the specification leaves the content of other words open, and the model does not keep the write-back register of every position, so the tests place some upsets only where it can time the scrubber. |
 | The model follows the design's response to a commit that meets an uncorrectable row found by a scrub or an APB read while it is armed | The model does not follow the scrub pointer, so `top_unlock_scrub` and the read round of `top_unlock_stop` check the specification with the tests' own checks only. With a commit target nearer than the scrub bound the model would also refuse a COMMIT_CRC write after such an uncorrectable read, so those rounds place the target further off. |
 | The model leaves the result of an armed commit that meets a shadow row, which a queued write-back may restore, open until CFG_STATUS shows it, but counts MON_RESULT exactly meanwhile | On one tree `top_stress_wide_s6` read the UE count four cycles before CFG_STATUS showed RESULT UE and expected 0 where the design had counted 1. A change of the testbench's timing gave the seed other stimulus, and it passes on the present tree. A model that follows the scrub pointer and every write-back register removes the open result, but it does not yet time the phase 8s around a lock after a reset released anywhere in the orbit, so it is not in this tree. |
