@@ -238,33 +238,40 @@ Results
 ~~~~~~~
 
 Each row of the tables below gives the clock period that the unit was timed
-at and the commit of the RTL it was laid out from. The figures at 2780 ps
-were measured before the clock was set to 360 MHz (2777 ps), so ``make
-pnr-check`` now fails those units. Commit 83d42d8 is the first release, and for the units given as
+at and the commit of the RTL it was laid out from. Commit 0cabe9e differs from
+4c02d4f only in dct_cfg, so every unit but dct_cfg has the same RTL at both.
+The figures at 2780 ps were measured before the clock was set to 360 MHz
+(2777 ps), so ``make pnr-check`` fails those units until they are laid out
+again. Commit 83d42d8 is the first release, and for the units given as
 "83d42d8 or earlier" the exact commit was not recorded.
 
-At 2780 ps, 33 of the 39 layout units passed. dct_spy stopped in clock tree
-synthesis in both of its runs, ``dct_lnk_hx`` missed hold at the fast corner
-by 3.6 ps in its first run, and 4 have no finished layout. No other unit
-failed its check. The figures come from ``make pnr-<unit>`` and ``make
+At 2777 ps, 21 of the 39 layout units pass and ``dct_lnk_hx`` misses hold
+at the fast corner by 3.6 ps, as it did at 2780 ps. Over the passing units the
+smallest setup slack is +311.0 ps (WC, ``dct_jet_strip_sum``) and the smallest
+hold slack +6.2 ps (WC, dct_mon), with 0 router DRC and 0 unrouted nets.
+The other 17 units have their last figures at 2780 ps. Of those, 12 passed
+then, dct_spy stopped in clock tree synthesis in both of its runs, and 4 have
+no finished layout. The routers of ``dct_cal_glue`` and ``dct_sum_glue`` were
+stopped after a few minutes of detailed routing at 2777 ps to give the memory
+to a test run. The figures come from ``make pnr-<unit>`` and ``make
 pnr-check``. The cells are counted after synthesis by ``make
-pnr-synth-<unit>``. Time and memory are those of the layout after
-synthesis, on two threads of a shared machine with two or three units at a
-time, so they vary with the load. Commit f558494 is the first with the halo
-exchange. ``dct_lnk_timing`` did not change with the exchange, ``dct_lnk_store``
-changed only in the names of its sizes after its layout, and ``dct_lnk_glue``, the own logic
-of dct_lnk, got the choice between the delayed and the direct core lane words
-and has not been laid out since. Later changes to the modules of these units are named
-widths, the slot collection that dct_egm and dct_tau now share, the output
-header struct moved into dct_pkg and, at CORE 16 only, the shared rows of the
-tau column sums. Yosys proved each changed module equivalent to the one laid
-out, at CORE 8 and 16. The other later changes are elaboration checks,
-comments and package constants of the same value. Only ``dct_tau_cand`` got
-new logic, and it was laid out after that change. dct_cfg was laid out with
-``SPY_EN=1``, as the full build instantiates it.
+pnr-synth-<unit>``. Time and memory are those of the layout after synthesis,
+on two threads of a machine shared with up to three other layouts and a test
+run, so they vary with the load. dct_cfg was laid out with ``SPY_EN=1``, as
+the full build instantiates it.
 
-The routers of ``dct_cal_glue`` and ``dct_sum_glue`` were stopped by the
-kernel for lack of memory in their first runs, at 9.8 GB in the second
+For the units still at 2780 ps, commit f558494 is the first with the halo
+exchange. ``dct_lnk_glue``, the own logic of dct_lnk, got the choice between
+the delayed and the direct core lane words with it and has not been laid out
+since. Later changes to the modules of those units are named widths, the slot
+collection that dct_egm and dct_tau now share, the output header struct moved
+into dct_pkg and, at CORE 16 only, the shared rows of the tau column sums.
+Yosys proved each changed module equivalent to the one laid out, at CORE 8
+and 16. The other later changes are elaboration checks, comments and package
+constants of the same value.
+
+In their layouts at 2780 ps, the routers of ``dct_cal_glue`` and
+``dct_sum_glue`` were stopped by the kernel for lack of memory in their first runs, at 9.8 GB in the second
 detailed-routing iteration and at 8.9 GB 80% through the first, while three
 layouts shared the machine. Both were run again from the global route of
 that run (``make pnr-layout-<unit>``, which starts at the first missing
@@ -299,12 +306,13 @@ and continued from the first run's placement
 synthesis, so its time is that of clock tree synthesis alone.
 
 ``dct_lnk_hx`` routes with 0 DRC and meets setup at both corners, but misses
-hold at BC by 3.6 ps on the path from a ``lane_data`` input into the write
-data of a delay-line macro, a buffer and a wire with the port's 20 ps minimum
-input delay against the macro's 50 ps hold time. The delay line writes the
-port words without a register, so that its shortest delay never reads the
-row being written. The fix we expect to make is a register ahead of the write
-port, with a register path for hop 0, and then one more run.
+hold at BC by 3.6 ps in both of its runs, at 2780 ps and at 2777 ps, on the
+path from a ``lane_data`` input into the write data of a delay-line macro, a
+buffer and a wire with the port's 20 ps minimum input delay against the
+macro's 50 ps hold time. The delay line writes the port words without a
+register, so that its shortest delay never reads the row being written. The
+fix we expect to make is a register ahead of the write port, with a register
+path for hop 0.
 
 .. list-table::
    :header-rows: 1
@@ -323,68 +331,68 @@ port, with a register path for hop 0, and then one more run.
      - Peak memory (GB)
      - Result
    * - ``dct_lnk_lane0``
-     - 2780
-     - f558494
+     - 2777
+     - 0cabe9e
      - 6,038
-     - +553.5
-     - +858.8
-     - +28.9
-     - +19.0
+     - +548.0
+     - +856.6
+     - +27.9
+     - +19.8
      - 0
      - 0
-     - 30 min
-     - 2.6
+     - 18 min
+     - 2.5
      - pass
    * - ``dct_lnk_align``
-     - 2780
-     - f558494
+     - 2777
+     - 0cabe9e
      - 3,346
-     - +431.2
-     - +813.4
-     - +15.3
-     - +14.4
+     - +425.5
+     - +806.9
+     - +16.8
+     - +16.7
      - 0
      - 0
-     - 17 min
+     - 8 min
      - 1.8
      - pass
    * - ``dct_lnk_timing``
-     - 2780
-     - 83d42d8 or earlier
+     - 2777
+     - 0cabe9e
      - 697
-     - +831.7
-     - +983.7
-     - +36.9
-     - +26.6
+     - +830.4
+     - +982.5
+     - +35.3
+     - +26.2
      - 0
      - 0
-     - 16 min
+     - 4 min
      - 1.2
      - pass
    * - ``dct_lnk_hx``
-     - 2780
-     - f558494
+     - 2777
+     - 0cabe9e
      - 3,348
-     - +1117.8
-     - +1560.4
+     - +1115.7
+     - +1558.3
      - +17.7
      - -3.6
      - 0
      - 0
-     - 40 min
+     - 16 min
      - 3.1
      - failed, hold at BC from ``lane_data`` into the write port of a delay-line macro
    * - ``dct_lnk_store``
-     - 2780
-     - f01e9fc
+     - 2777
+     - 0cabe9e
      - 26,229
-     - +747.1
-     - +1345.7
-     - +52.8
-     - +30.7
+     - +707.2
+     - +1317.6
+     - +55.0
+     - +31.6
      - 0
      - 0
-     - 2 h 43 min
+     - 1 h 19 min
      - 10.3
      - pass
    * - ``dct_lnk_glue``
@@ -401,16 +409,16 @@ port, with a register path for hop 0, and then one more run.
      -
      - not laid out
    * - ``dct_cal_layer``
-     - 2780
-     - 83d42d8 or earlier
+     - 2777
+     - 0cabe9e
      - 1,376
-     - +708.1
-     - +1395.3
+     - +705.8
+     - +1393.2
      - +72.1
-     - +44.2
+     - +44.3
      - 0
      - 0
-     - 16 min
+     - 5 min
      - 1.3
      - pass
    * - ``dct_cal_glue``
@@ -427,56 +435,56 @@ port, with a register path for hop 0, and then one more run.
      - 9.9
      - pass
    * - ``dct_egm_store`` (the two middle slices, ``dct_row_store``)
-     - 2780
-     - ae38742
+     - 2777
+     - 0cabe9e
      - 8,278
-     - +323.3
-     - +778.3
-     - +65.0
-     - +36.8
+     - +340.4
+     - +767.3
+     - +64.6
+     - +36.0
      - 0
      - 0
-     - 1 h 07 min
-     - 2.9
+     - 14 min
+     - 3.0
      - pass
-   * - ``dct_egm_store_first`` (laid out from the RTL before the shared row store, whose slice has 6,618 cells)
-     - 2780
-     - 83d42d8 or earlier
-     - 7,430
-     - +300.7
-     - +699.7
-     - +49.0
-     - +31.0
+   * - ``dct_egm_store_first``
+     - 2777
+     - 0cabe9e
+     - 6,618
+     - +334.1
+     - +711.2
+     - +64.9
+     - +36.0
      - 0
      - 0
-     - 35 min
-     - 2.9
+     - 16 min
+     - 2.6
      - pass
-   * - ``dct_egm_store_last`` (laid out from the RTL before the shared row store, whose slice has 6,618 cells)
-     - 2780
-     - 83d42d8 or earlier
-     - 7,430
-     - +292.8
-     - +722.4
-     - +43.9
-     - +27.5
+   * - ``dct_egm_store_last``
+     - 2777
+     - 0cabe9e
+     - 6,618
+     - +342.1
+     - +760.5
+     - +60.0
+     - +35.9
      - 0
      - 0
-     - 35 min
-     - 2.9
+     - 13 min
+     - 2.5
      - pass
    * - ``dct_egm_column``
-     - 2780
-     - 83d42d8 or earlier
-     - 14,666
-     - +1155.2
-     - +1566.8
-     - +27.6
-     - +17.0
+     - 2777
+     - 0cabe9e
+     - 14,842
+     - +1262.0
+     - +1602.8
+     - +9.4
+     - +8.8
      - 0
      - 0
-     - 1 h 09 min
-     - 4.6
+     - 22 min
+     - 5.7
      - pass
    * - ``dct_egm_cand``
      - 2780
@@ -505,56 +513,56 @@ port, with a register path for hop 0, and then one more run.
      - 9.6
      - pass
    * - ``dct_tau_store_first``
-     - 2780
-     - 2e46728
+     - 2777
+     - 0cabe9e
      - 9,815
-     - +342.6
-     - +743.7
-     - +92.7
-     - +50.0
+     - +316.1
+     - +726.9
+     - +91.9
+     - +48.5
      - 0
      - 0
-     - 38 min
+     - 17 min
      - 3.3
      - pass
    * - ``dct_tau_store_last``
-     - 2780
-     - e1b2e0d
+     - 2777
+     - 0cabe9e
      - 9,815
-     - +304.1
-     - +713.7
-     - +86.1
-     - +46.4
+     - +335.2
+     - +728.5
+     - +83.7
+     - +46.9
+     - 0
+     - 0
+     - 20 min
+     - 3.4
+     - pass
+   * - ``dct_tau_column``
+     - 2777
+     - 0cabe9e
+     - 20,514
+     - +1094.4
+     - +1546.0
+     - +11.9
+     - +10.1
+     - 0
+     - 0
+     - 30 min
+     - 5.8
+     - pass
+   * - ``dct_tau_cand``
+     - 2777
+     - 0cabe9e
+     - 12,393
+     - +777.2
+     - +1389.8
+     - +9.1
+     - +8.2
      - 0
      - 0
      - 25 min
-     - 3.3
-     - pass
-   * - ``dct_tau_column``
-     - 2780
-     - e1b2e0d
-     - 20,617
-     - +998.7
-     - +1533.4
-     - +10.9
-     - +10.6
-     - 0
-     - 0
-     - 35 min
-     - 5.9
-     - pass
-   * - ``dct_tau_cand``
-     - 2780
-     - e1b2e0d
-     - 12,393
-     - +772.1
-     - +1382.7
-     - +14.0
-     - +11.5
-     - 0
-     - 0
-     - 21 min
-     - 3.8
+     - 8.5
      - pass
    * - ``dct_tau_glue``
      - 2780
@@ -570,30 +578,30 @@ port, with a register path for hop 0, and then one more run.
      - 8.7
      - pass
    * - ``dct_jet_strip_row``
-     - 2780
-     - e1b2e0d
+     - 2777
+     - 0cabe9e
      - 19,440
-     - +848.2
-     - +1458.1
-     - +34.9
-     - +22.0
+     - +859.7
+     - +1460.8
+     - +36.7
+     - +23.2
      - 0
      - 0
      - 33 min
-     - 5.5
+     - 5.6
      - pass
    * - ``dct_jet_strip_sum``
-     - 2780
-     - ae38742
+     - 2777
+     - 0cabe9e
      - 16,247
-     - +251.8
-     - +702.1
-     - +48.3
-     - +29.4
+     - +311.0
+     - +710.6
+     - +50.9
+     - +31.1
      - 0
      - 0
-     - 53 min
-     - 5.0
+     - 34 min
+     - 5.8
      - pass
    * - ``dct_jet_strip_tower``
      - 2780
@@ -609,17 +617,17 @@ port, with a register path for hop 0, and then one more run.
      - 6.9
      - pass
    * - ``dct_jet_strip_max``
-     - 2780
-     - 83d42d8 or earlier
+     - 2777
+     - 0cabe9e
      - 11,342
-     - +389.5
-     - +774.3
+     - +398.0
+     - +762.9
      - +51.0
-     - +31.6
+     - +31.9
      - 0
      - 0
-     - 1 h 49 min
-     - 3.8
+     - 20 min
+     - 3.7
      - pass
    * - ``dct_jet_seed``
      - 2780
@@ -648,16 +656,16 @@ port, with a register path for hop 0, and then one more run.
      -
      - not finished, the kernel stopped the router for lack of memory in both runs, at 8.6 and 9.2 GB in the first iteration of detailed routing (30% and 40% done), while other jobs shared the machine
    * - ``dct_jet_calib``
-     - 2780
-     - 83d42d8
+     - 2777
+     - 0cabe9e
      - 12,157
-     - +706.0
-     - +1391.1
-     - +21.0
-     - +18.4
+     - +700.1
+     - +1388.3
+     - +25.0
+     - +23.7
      - 0
      - 0
-     - 46 min
+     - 24 min
      - 4.0
      - pass
    * - ``dct_jet_glue``
@@ -713,17 +721,17 @@ port, with a register path for hop 0, and then one more run.
      - 9.5
      - pass
    * - ``dct_mem_slice_cal``
-     - 2780
-     - 83d42d8 or earlier
+     - 2777
+     - 0cabe9e
      - 10,137
-     - +391.1
-     - +791.7
-     - +12.1
-     - +11.8
+     - +407.5
+     - +796.5
+     - +30.5
+     - +12.2
      - 0
      - 0
-     - 2 h 49 min
-     - 4.7
+     - 55 min
+     - 6.6
      - pass
    * - ``dct_mem_slice_jet``
      - 2780
@@ -765,16 +773,16 @@ port, with a register path for hop 0, and then one more run.
      -
      - not laid out
    * - ``dct_cfg``
-     - 2780
-     - 133af72
-     - 5,988
-     - +454.5
-     - +1288.8
-     - +20.2
-     - +17.2
+     - 2777
+     - 4c02d4f
+     - 5,983
+     - +355.3
+     - +1229.1
+     - +18.5
+     - +19.4
      - 0
      - 0
-     - 31 min
+     - 16 min
      - 2.6
      - pass
    * - ``dct_out``
@@ -791,30 +799,30 @@ port, with a register path for hop 0, and then one more run.
      - 5.2
      - pass
    * - ``dct_srt``
-     - 2780
-     - f01e9fc
+     - 2777
+     - 0cabe9e
      - 15,915
-     - +817.7
-     - +1440.9
-     - +27.2
-     - +20.5
+     - +725.9
+     - +1400.4
+     - +28.0
+     - +21.2
      - 0
      - 0
-     - 1 h 04 min
+     - 32 min
      - 5.4
      - pass
    * - ``dct_mon``
-     - 2780
-     - 0eaccca
+     - 2777
+     - 0cabe9e
      - 24,313
-     - +371.7
-     - +1187.9
-     - +5.5
-     - +6.1
+     - +435.9
+     - +1246.7
+     - +6.2
+     - +6.9
      - 0
      - 0
-     - 44 min
-     - 7.5
+     - 48 min
+     - 7.4
      - pass
    * - ``dct_spy``
      - 2780
