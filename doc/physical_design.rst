@@ -245,11 +245,11 @@ The figures at 2780 ps were measured before the clock was set to 360 MHz
 again. Commit 83d42d8 is the first release, and for the units given as
 "83d42d8 or earlier" the exact commit was not recorded.
 
-At 2777 ps, 21 of the 39 layout units pass and ``dct_lnk_hx`` misses hold
+At 2777 ps, 22 of the 39 layout units pass and ``dct_lnk_hx`` misses hold
 at the fast corner by 3.6 ps, as it did at 2780 ps. Over the passing units the
 smallest setup slack is +311.0 ps (WC, ``dct_jet_strip_sum``) and the smallest
 hold slack +6.2 ps (WC, dct_mon), with 0 router DRC and 0 unrouted nets.
-The other 17 units have their last figures at 2780 ps. Of those, 12 passed
+The other 16 units have their last figures at 2780 ps. Of those, 11 passed
 then, dct_spy stopped in clock tree synthesis in both of its runs, and 4 have
 no finished layout. The routers of ``dct_cal_glue`` and ``dct_sum_glue`` were
 stopped after a few minutes of detailed routing at 2777 ps to give the memory
@@ -786,17 +786,17 @@ path for hop 0.
      - 2.6
      - pass
    * - ``dct_out``
-     - 2780
-     - 83d42d8 or earlier
-     - 12,920
-     - +859.1
-     - +1466.4
-     - +19.2
-     - +17.1
+     - 2777
+     - 0cabe9e
+     - 14,410
+     - +849.3
+     - +1464.6
+     - +14.0
+     - +13.6
      - 0
      - 0
-     - 1 h 08 min
-     - 5.2
+     - 32 min
+     - 5.9
      - pass
    * - ``dct_srt``
      - 2777

@@ -22,7 +22,7 @@ its configuration.
 
 Release 1.0 is not signed off on layout. Every feature below is built and
 tested, and the known issues hold no missing feature, data corruption or hang,
-but at 360 MHz `make pnr` has passed only 21 of its 39 layout units.
+but at 360 MHz `make pnr` has passed only 22 of its 39 layout units.
 
 ## Block diagram
 
@@ -195,7 +195,7 @@ gone. The test plan (Cover points) gives the details.
 | Table access protocol | no lost write, no deadlock, each run under five minutes | no error and every cover reached in the 4 runs, with CPU time on one thread: CAL slice with one upset and reset (6.8 million states, 193 s), JET slice, which reads 3 crossings after the tag like the design, with one upset and reset (7.2 million, 217 s), CAL and JET slices with a stuck cell and one more upset (4.3 and 4.4 million, 106 s and 109 s). No shadow-side access in a data cycle reaches a bank in use, the new bank included in the phase 0 of a swap crossing. A correctable row read by the datapath is written back within 3 crossings. With ROLLBACK allowed during the walk of an ended commit, the CAL run finds the hang of the port in 105 steps under the old rule (`top_rollback_walk`) | `make model` |
 | Mutants | 30 across the units, every one killed or proved equivalent, at most two waived | 40 rows (the 30 of the first release less m32, whose line is gone, m33 and m39 for the monitor, four for the tau finder, one for its list in the sorter, and m40 to m43 on the lines of the halo exchange), 20 control and 20 datapath. Clean-clone `.ci/run` on commit 6302c8a: 36 killed, 4 proved equivalent with eqy (m11, m33, m36, m37), none waived | `make mutants` |
 | Line and branch coverage of the RTL, and the cover points of the test plan | 90% of the lines and 90% of the branches, every cover point hit | lines 99.6% (957 of 961 points), branches 99.8% (975 of 977), 118 of 118 cover points hit, over the 208 top-level entries on the full, lite, CORE 8 and notau builds in the clean-clone `.ci/run` on commit 6302c8a, with the exclusions of `dv/coverage/exclusions.tsv` | `make test` and `make coverage` |
-| Layout of every unit at `CORE=8`, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner, at 360 MHz | at 2777 ps, 21 of the 39 layout units pass, dct_cfg with the in-use fix among them, and `dct_lnk_hx` misses hold at BC by 3.6 ps as it did at 2780 ps. Over the 21 the smallest setup slack is +311.0 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +6.2 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. The other 17 units were last laid out at 2780 ps, before the clock was set to 360 MHz: 12 passed then, `dct_spy` stopped in clock tree synthesis in both of its runs, and 4 have no finished layout. Per unit in Physical design, Layout | `make pnr` |
+| Layout of every unit at `CORE=8`, ASAP7 | every net routed, no router DRC violation, no negative setup or hold slack at the slow and the fast corner, at 360 MHz | at 2777 ps, 22 of the 39 layout units pass, dct_cfg with the in-use fix among them, and `dct_lnk_hx` misses hold at BC by 3.6 ps as it did at 2780 ps. Over the 22 the smallest setup slack is +311.0 ps (WC, `dct_jet_strip_sum`) and the smallest hold slack +6.2 ps (WC, `dct_mon`), with 0 router DRC and 0 unrouted nets. The other 16 units were last laid out at 2780 ps, before the clock was set to 360 MHz: 11 passed then, `dct_spy` stopped in clock tree synthesis in both of its runs, and 4 have no finished layout. Per unit in Physical design, Layout | `make pnr` |
 | Synthesized netlist at `CORE=8`, started from X in Icarus | passes one top-level test, every control output known after reset | passed on the RTL with the tau finder (commit f01e9fc), with SRAM models that drive X after a cycle without a read: 3,883 cycles, 394 output frames, 253 APB transfers and every `prdata` of a read equal to the RTL run, which matched the model with latency 72 on every frame, and `out_valid`, `out_data`, `pready`, `pslverr` and `irq` known from the release of reset on, in 1 h 20 min and 8.2 GB. Not run with the halo exchange | `make netlist-test` |
 | Setup slack, full design, ASAP7 slow corner, before placement | 0 or more at 360 MHz | +255 ps at 2777 ps, 0 failing endpoints, hold -34 ps (ideal clock), every unit of the full build with the tau finder and the halo exchange (1,809,087 cells) on the RTL of commit 4c02d4f. The worst path runs from the exchange mode flop into the read address of the delay-line macros. The lite build was last timed before the tau finder, at 2780 ps (+692 ps). Per unit in Physical design, Synthesis | `make synth` |
 
@@ -231,8 +231,8 @@ is the user and system time of every process that the target waited for.
 
 | Issue | Reason |
 | --- | --- |
-| 17 layout units have no layout at 360 MHz | Both SDCs set 2780 ps until the clock was set to 2777 ps (360 MHz), and `make pnr-check` fails every unit whose layout was timed at another period. `dct_egm_cand`, `dct_egm_glue`, `dct_tau_glue`, `dct_jet_strip_tower`, `dct_jet_seed`, `dct_sum_cordic_met`, `dct_sum_cordic_mht`, `dct_mem_slice_jet`, `dct_mem_maint` and `dct_out` were not laid out again at 2777 ps for lack of time, the routers of `dct_cal_glue` and `dct_sum_glue` were stopped in their 2777 ps runs to give their memory to a test run, and the figures of those units at 2780 ps stay in Physical design. `dct_spy`, `dct_jet_pileup` and the three port-sized units, which had no passing layout at 2780 ps, were not run again (see the next two rows). The smallest setup slack of those that passed at 2780 ps was +346.1 ps (WC, `dct_jet_strip_tower`). |
-| `make pnr` has passed 21 of its 39 layout units at 360 MHz | Layouts take 20 minutes to 3 hours each on two threads, and the detailed router of a larger unit needs 7 to 18 GB, so the machine's 24 GB hold two at a time beside other work. `dct_spy` failed in clock tree synthesis in both of its runs: the top macro row sits against the core edge, the legalizer moved the macro clock leaf buffers up to 86 um after the tree was balanced, so the macros get their clock up to 221 ps after the flops that launch their write data and hold fails by up to 155.5 ps at BC. Hold repair stopped at its buffer limit in the first run (worst -59.9 ps), and with the macro clock pins clustered in pairs in the second it met hold on the placement but two of its buffers could not be placed. The fix is in the floorplan, which leaves no rows between that macro row and the edge. `dct_lnk_hx` misses hold by 3.6 ps at BC in both of its runs (at 2780 ps and at 2777 ps), from a `lane_data` input into a delay-line macro's write port, which takes the port words without a register. That is its miss of 360 MHz after two layouts, and the fix we expect to make is a register ahead of the write port with a register path for hop 0. `dct_jet_pileup`'s router was stopped by the kernel for lack of memory in both of its runs (8.6 and 9.2 GB) while other jobs shared the machine. `dct_lnk_glue`, the own logic of dct_lnk, has not been laid out since the exchange. |
+| 16 layout units have no layout at 360 MHz | Both SDCs set 2780 ps until the clock was set to 2777 ps (360 MHz), and `make pnr-check` fails every unit whose layout was timed at another period. `dct_egm_cand`, `dct_egm_glue`, `dct_tau_glue`, `dct_jet_strip_tower`, `dct_jet_seed`, `dct_sum_cordic_met`, `dct_sum_cordic_mht`, `dct_mem_slice_jet` and `dct_mem_maint` were not laid out again at 2777 ps for lack of time, the routers of `dct_cal_glue` and `dct_sum_glue` were stopped in their 2777 ps runs to give their memory to a test run, and the figures of those units at 2780 ps stay in Physical design. `dct_spy`, `dct_jet_pileup` and the three port-sized units, which had no passing layout at 2780 ps, were not run again (see the next two rows). The smallest setup slack of those that passed at 2780 ps was +346.1 ps (WC, `dct_jet_strip_tower`). |
+| `make pnr` has passed 22 of its 39 layout units at 360 MHz | Layouts take 20 minutes to 3 hours each on two threads, and the detailed router of a larger unit needs 7 to 18 GB, so the machine's 24 GB hold two at a time beside other work. `dct_spy` failed in clock tree synthesis in both of its runs: the top macro row sits against the core edge, the legalizer moved the macro clock leaf buffers up to 86 um after the tree was balanced, so the macros get their clock up to 221 ps after the flops that launch their write data and hold fails by up to 155.5 ps at BC. Hold repair stopped at its buffer limit in the first run (worst -59.9 ps), and with the macro clock pins clustered in pairs in the second it met hold on the placement but two of its buffers could not be placed. The fix is in the floorplan, which leaves no rows between that macro row and the edge. `dct_lnk_hx` misses hold by 3.6 ps at BC in both of its runs (at 2780 ps and at 2777 ps), from a `lane_data` input into a delay-line macro's write port, which takes the port words without a register. That is its miss of 360 MHz after two layouts, and the fix we expect to make is a register ahead of the write port with a register path for hop 0. `dct_jet_pileup`'s router was stopped by the kernel for lack of memory in both of its runs (8.6 and 9.2 GB) while other jobs shared the machine. `dct_lnk_glue`, the own logic of dct_lnk, has not been laid out since the exchange. |
 | The units whose die is set by their port count have not been routed | `dct_lnk_glue`, `dct_jet_glue` and `dct_mem_glue` get dies of 350, 248 and 200 um for 680 to 880 um2 of cells, and whether an 80% pin fill on M4 to M7 routes without DRC is not known. They pass pin and global placement. The router of `dct_jet_glue` had 10.9 GB two minutes into detailed routing and that of `dct_mem_glue` 17.1 GB 70% through its first iteration (925 violations left, peak 17.9 GB), and both were stopped to keep memory for other work, so the port-sized units may need more memory than the machine has beside other work. |
 | The sub-units of dct_lnk, dct_cal, dct_egm, dct_tau, dct_jet, dct_sum and dct_mem are never assembled into their unit | No layout contains the wiring between them, so a path from one sub-unit into another is timed only in pieces against the port delays at each end. |
 | The port delays of `make pnr` are a model, not a budget from a top-level layout | Ports are timed from one reference flop of the unit, which loosens flop-to-port setup by that flop's insertion delay, and the minimum delays (20 ps in, 0 ps out) are estimates. |
@@ -251,7 +251,7 @@ is the user and system time of every process that the target waited for.
 | Some exchange cases are checked on the board only, and the board counts no coverage | The single-chip tests imitate a neighbour's reset and TX_EN by cutting halo lanes, and a word corrupted on one hop is tested on the six-chip board only. The board testbench builds without coverage. Its check of every frame against the chip's grid cut from the global map uses the model's frame builder, so it is independent of the lanes, deskew and exchange but not of the model's algorithms. |
 | The lock proof does not assert that no lock follows a RESYNC in the last cycle of a collection | A copy of dct_lnk_align whose collection ignores a RESYNC in its last cycle passes `formal-align`, because the harness checks the lock it predicts after a first header but has no property that no other lock happens. Whether a simulation test catches that copy was not checked. |
 | Exchange mode needs every halo side on the exchange | In exchange mode a halo lane of a direction whose RX_EN bit is clear arrives K cycles ahead of the delayed core lanes, so it must be masked, and a chip cannot take some halo sides from detector links and others from its neighbours. The relock range of exchange mode (11 cycles) is longer than a crossing, so a payload word that looks like a BC0 header after the real one in that range wins the relock, the lane then fails three frames and relocks at the next BCN 0 crossing. |
-| The exchange delay line writes lane words from the input ports straight into its RAM | `dct_lnk_hx` writes the core lanes' port words into the two-port RAM without a register, so that the shortest delay never reads the row being written. Setup slack after global routing of `dct_lnk_hx` was +1,178 ps, but the hold of those paths at the fast corner, which failed for the SRAM write ports of dct_spy, has not been seen in a finished layout. The RAM is read and written in every cycle, also on duplicated links, and at CORE 16 it takes 17 macros of 64 x 64 bits for 33 rows in use. It has no code, so an upset in it shows as a CRC or valid error of the delayed core lane, never as silent data. |
+| The exchange delay line writes lane words from the input ports straight into its RAM | `dct_lnk_hx` writes the core lanes' port words into the two-port RAM without a register, so that the shortest delay never reads the row being written. Those paths miss hold at the fast corner by 3.6 ps in both layouts of `dct_lnk_hx` (see `make pnr` above), and they are the likely cause of the -34 ps hold slack that `make synth` reports with an ideal clock. The RAM is read and written in every cycle, also on duplicated links, and at CORE 16 it takes 17 macros of 64 x 64 bits for 33 rows in use. It has no code, so an upset in it shows as a CRC or valid error of the delayed core lane, never as silent data. |
 | A probe of the scrub schedule saw write-backs during a BANK clear that the specification does not give | A model that follows the scrub pointer and every write-back register, tried on a side branch and not merged, runs the stress and memory entries with exact counter reads, but on `top_write_upset` (seed 501) a CAL bank B row upset after the clear wrote it was not written back in the next phase 8 and was clean again at the clear's `pready`, and on `top_write_upset_full` (seed 502) the scrub MEM_CORR and WB_DONE counts after the first BANK clear were 13 higher than that model. Neither case was analysed to the cycle, so whether the design or that model departs from the specification is open. The model in this tree still works scrub counts out from ranges. |
 | The number of CAL positions and CAL rows is derived again in several modules | dct_cal, dct_mem, dct_mem_maint, dct_cfg, dct_top and their checkers compute `GRID * GRID / 32` or `GRID * GRID / 4` themselves, and `dct_cfg_chk` computes `GRID`, where every other size now comes from `grid_edge`, `lane_count`, `towers_per_cycle`, `rows_per_step` and `rows_per_group` in dct_pkg. The unit testbenches compute the geometry themselves. |
 | The bank tag proofs follow a crossing by its schedule, at CORE 8 only | They prove that dct_egm, dct_tau, dct_jet and dct_sum select the parameters and the JET bank of a crossing's tag in exactly the cycles that the schedule gives them, but that a stage holds that crossing's data is proved only for the MET result of dct_sum and otherwise rests on the model comparison of the top-level tests. CORE 16 runs only in simulation, and that the parameters of a bank in use stay unchanged is left to dct_cfg. |
